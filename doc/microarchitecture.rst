@@ -1,0 +1,396 @@
+Microarchitecture
+=================
+
+This document describes how ``tgr_top`` is built inside: the units, the
+channels between them, the storage and its macro tiling, and the ordering
+rules that keep the lists consistent. What is seen at the ports is specified
+in ``interface.rst``. Types and sizes come from ``rtl/tgr_pkg.sv``, and every
+size below is a package constant. The formal build defines ``TGR_SMALL``,
+which gives four groups of eight entries, an 8-crossing ring and an 8-row
+held ring.
+
+Every unit runs on ``i_clk`` and is reset by ``i_rst_n`` (synchronous, active
+low), except ``tgr_csr``, which is reset by ``i_presetn``.
+
+.. code-block:: text
+
+    8 column groups        fast command           APB4
+          |                     |                   |
+     tgr_ingress <--crossing-- tgr_trig <-- cfg -- tgr_csr <-- counters
+       | 4 streams     close |   |  | descriptors     | service frames
+     tgr_alloc ----------+   |   |  +------------+    |
+       | append/decide   |   v   v               |    |
+     tgr_bucket --decide--> tgr_expire           |    |
+       | link reads          | held rows         |    |
+     tgr_walk <--dispatch----+--------------- tgr_trig |
+       | hits                                    v    v
+     tgr_evb -----> tgr_enc -----> tgr_lane ----> 66-bit blocks
+
+Ordering rule
+-------------
+
+Every operation on the lists of a group passes through one in-order stream,
+and the close of a crossing is a marker in that stream. A record of crossing
+``c`` enters the stream of its group before ``CLOSE(c)`` or is dropped as late
+before it enters any stream. ``CLOSE(c)`` becomes ``DECIDE(c)`` in the bucket,
+and the bucket releases the result of ``DECIDE(c)`` only after every earlier
+link write of the group has been written to the link RAM.
+
+Channels
+--------
+
+A channel named *valid/ready* transfers in a cycle where both are high. The
+valid side never waits for ready to raise valid, and ready never depends
+combinationally on valid of the same channel. A *grant* is a ready that the
+owner of a shared resource computes in the same cycle from the requests; the
+requester must hold its request stable only while it wants the resource, and
+a request that is not granted has no effect. A *pulse* is a one-cycle event
+with no back-pressure.
+
+Crossing state (tgr_trig to tgr_ingress)
+   Registered outputs of ``tgr_trig`` that reflect every strobe up to and
+   including the previous cycle: ``o_sync``, ``o_seq`` (current crossing),
+   ``o_bcid``, ``o_open_span`` (ages 0 to ``o_open_span`` are open) and
+   ``o_epoch[EPOCHS]`` (``epoch_t``). Epoch 0 is the current epoch, with
+   ``end_age`` 0 and ``end_bcid`` equal to ``o_bcid``. Epoch ``i`` ends at the
+   crossing just before the BCR that started epoch ``i-1``. ``full`` is set
+   when the epoch holds 512 crossings or more, and ``valid`` is cleared for an
+   epoch that lies before the synchronizing BCR. ``end_age`` saturates at
+   1023.
+
+Close (tgr_trig to tgr_ingress and tgr_expire)
+   ``tgr_trig`` offers ``o_close_valid`` with ``o_close_seq``,
+   ``o_close_refs`` (queued served triggers that cover the crossing, 0 to 4)
+   and ``o_close_row`` (held-ring row, meaningful when refs is not zero).
+   ``i_close_ready`` is ``tgr_ingress.o_close_ready & tgr_expire.o_close_ready``
+   and the top drives ``i_close_take = o_close_valid & i_close_ready`` into
+   both receivers. The ingress raises ``o_close_ready`` when all four stream
+   FIFOs have room for the marker and for one record granted in the same
+   cycle, and when no record of ``i_close_seq`` is held anywhere inside the
+   ingress (input register, skid buffers, judge or steer stage). It depends on
+   registered state and ``i_close_seq`` only. The expire raises it while its
+   close FIFO (``CLOSE_DEPTH``) has room.
+
+Group stream (tgr_ingress to tgr_alloc, per group)
+   valid/ready, ``stream_item_t``. The FIFO (``STREAM_DEPTH``) sits in the
+   ingress. ``CLOSE(c)`` is pushed into all four FIFOs in the cycle of
+   ``i_close_take``.
+
+Free count (tgr_alloc to tgr_ingress, per group)
+   ``o_free_count``, registered: fresh entries left + prefetch pool + linked
+   free list count. Records sitting in the ingress stream FIFOs are not
+   subtracted by the alloc; the ingress subtracts them itself when it steers.
+
+Bucket operation (tgr_alloc to tgr_bucket, per group)
+   ``o_op_valid``, ``o_op`` (``bucket_op_t``), at most one a cycle, never
+   back-pressured.
+
+Decide result (tgr_bucket to tgr_expire, per group)
+   ``o_dec_valid`` pulse with ``o_dec`` (``decide_t``), in stream order. Never
+   back-pressured: the expire can hold ``CLOSE_DEPTH`` results per group, and
+   no more closes than that are in flight.
+
+Link read (tgr_alloc prefetch and tgr_walk to tgr_bucket, per group)
+   Two requesters share the read port of the link RAM of a group. Prefetch:
+   ``i_pf_valid``, ``i_pf_entry``, ``o_pf_grant``. Walk: ``i_wk_valid``,
+   ``i_wk_entry``, ``o_wk_grant``. At most one is granted a cycle, in
+   alternating priority when both request. The response ``o_lnk_next``,
+   ``o_lnk_single``, ``o_lnk_double`` is valid in the cycle after the grant
+   and belongs to whichever requester was granted. SECDED is checked and the
+   pointer corrected on the way out. A read and a write of the same word in
+   one cycle return the old word.
+
+Splice link write (tgr_alloc to tgr_bucket, per group)
+   ``o_sw_valid``, ``o_sw_entry`` (the free-list tail), ``o_sw_next`` (the
+   head of the returned list), ready ``i_sw_ready``. The bucket grants the
+   write port to the splice in cycles where its own pipeline writes no link.
+   The write is in the RAM at the end of the cycle it is taken.
+
+Data read (tgr_walk to tgr_alloc, per group)
+   ``i_rd_valid``, ``i_rd_entry``, grant ``o_rd_grant``, data ``o_rd_data``
+   in the cycle after the grant. The alloc picks for its own write an entry
+   whose bank differs from ``i_rd_entry``'s bank when its pool has one.
+   Otherwise the write wins and the read is not granted.
+
+Splice request (tgr_expire to tgr_alloc, per group)
+   valid/ready, ``list_t`` with a count of at least one.
+
+Walk dispatch (tgr_trig to tgr_walk)
+   valid/ready, ``walk_desc_t``. Dispatches go out in trigger order. Walk
+   number ``n`` (counted from reset) uses slot ``n mod NUM_WALKS`` in both
+   ``tgr_walk`` and ``tgr_evb``. The walk is ready when that slot is free.
+
+Held-row read (tgr_walk to tgr_expire)
+   ``i_hr_valid``, ``i_hr_row``, grant ``o_hr_grant``, ``o_hr_data[4]``
+   (``held_t`` per group) in the cycle after the grant.
+
+Walk message (tgr_walk to tgr_expire)
+   valid/ready, ``walk_msg_t``. ``is_trunc`` asks the expire to rewrite the
+   held list of one group of one row to ``tail``/``count`` and mark it
+   truncated, adding ``leaked`` to LEAKED_ENTRIES, unless that list is marked
+   truncated already. Otherwise the message says that one walk has finished
+   the row. A walk sends the truncation of a row before it sends the row's
+   completion.
+
+Event descriptor (tgr_trig to tgr_evb)
+   valid/ready, ``event_desc_t``, one per trigger that took a sequence number,
+   in trigger order. The evb pops a descriptor when it emits its header.
+
+Walk progress (tgr_walk to tgr_evb)
+   ``o_start_valid`` pulse when a walk is dispatched (in order).
+   ``o_hit_valid`` pulse with ``o_hit`` (``walk_hit_t``), no back-pressure.
+   ``o_end_valid`` pulse with ``o_end_slot``, ``o_end_truncated`` and
+   ``o_end_corrected`` after the last hit of the walk.
+
+Credit and release (tgr_evb to tgr_walk)
+   ``o_credit[NUM_WALKS]`` pulses, one per hit of that slot that left the
+   slot buffer (``HIT_BUF`` deep). ``o_release_valid`` and
+   ``o_release_slot`` when the trailer of the slot's event has been emitted.
+   The walk issues a read for a slot only after taking a credit for it, so
+   a returning read never waits.
+
+Served done (tgr_evb to tgr_trig)
+   ``o_served_done`` pulse when the trailer of a served event is emitted. The
+   trigger queue entry and its credit are freed then, in trigger order.
+
+Event item (tgr_evb to tgr_enc)
+   valid/ready, ``evb_item_t``: a header, then the hits, then a trailer.
+
+Lane word (tgr_enc to tgr_lane)
+   valid/ready, ``lane_word_t``. ``ctrl`` words are headers and trailers and
+   carry their block type in ``payload[7:0]``.
+
+Service frame (tgr_csr to tgr_lane)
+   valid/ready, ``service_t``.
+
+Counters (units to tgr_csr)
+   The top sums the increment pulses of the units into ``counter_inc_t``.
+
+Unit ports
+----------
+
+Clock and reset ports (``i_clk``, ``i_rst_n``) are left out of the tables.
+``[G]`` marks an array over the four groups, ``[W]`` over the four walk slots.
+
+tgr_ingress
+~~~~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_cg_valid[8], o_cg_ready[8]      io    column-group handshakes
+i_cg_record[8]                    in    ``rec_t``
+i_sync, i_seq, i_open_span        in    crossing state
+i_epoch[EPOCHS]                   in    ``epoch_t``
+i_close_seq, i_close_take         in    close channel
+o_close_ready                     out   close channel
+o_stream_valid[G], o_stream_item  out   group streams
+i_stream_ready[G]                 in    group streams
+i_free_count[G]                   in    free entries per group
+o_late_count                      out   records judged late this cycle (0-8)
+o_nofree_count                    out   records dropped with every group out
+                                        of entries this cycle (0-4)
+================================  ====  ======================================
+
+tgr_alloc
+~~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_stream_valid[G], i_stream_item  in    group streams
+o_stream_ready[G]                 out   group streams
+o_free_count[G]                   out   free entries per group
+o_op_valid[G], o_op[G]            out   bucket operations
+o_pf_valid[G], o_pf_entry[G]      out   prefetch link read
+i_pf_grant[G]                     in    prefetch link read
+i_lnk_next[G], i_lnk_double[G]    in    link read response
+o_sw_valid[G], o_sw_entry[G]      out   splice link write
+o_sw_next[G]; i_sw_ready[G]       o/i   splice link write
+i_spl_valid[G], i_spl_list[G]     in    splice requests
+o_spl_ready[G]                    out   splice requests
+i_rd_valid[G], i_rd_entry[G]      in    walk data read
+o_rd_grant[G], o_rd_data[G]       out   walk data read
+o_drop[G]                         out   record dropped at the stream head
+o_leak[G]                         out   entries lost by a free-list cut
+o_flist_error                     out   a free list was cut this cycle
+================================  ====  ======================================
+
+tgr_bucket
+~~~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_op_valid[G], i_op[G]            in    bucket operations
+o_dec_valid[G], o_dec[G]          out   decide results
+i_pf_valid[G], i_pf_entry[G]      in    prefetch link read
+o_pf_grant[G]                     out   prefetch link read
+i_wk_valid[G], i_wk_entry[G]      in    walk link read
+o_wk_grant[G]                     out   walk link read
+o_lnk_next[G], o_lnk_single[G],   out   link read response
+o_lnk_double[G]
+i_sw_valid[G], i_sw_entry[G],     in    splice link write
+i_sw_next[G]
+o_sw_ready[G]                     out   splice link write
+o_corrected[G]                    out   a response had a corrected bit
+o_uncorrectable[G]                out   a response was uncorrectable
+================================  ====  ======================================
+
+tgr_expire
+~~~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_close_take, i_close_seq,        in    close channel
+i_close_refs, i_close_row
+o_close_ready                     out   close channel
+i_dec_valid[G], i_dec[G]          in    decide results
+o_spl_valid[G], o_spl_list[G]     out   splice requests
+i_spl_ready[G]                    in    splice requests
+o_done_valid, o_done_seq          out   close of that crossing processed
+o_row_free_valid, o_row_free      out   held row released
+i_hr_valid, i_hr_row              in    held-row read
+o_hr_grant, o_hr_data[G]          out   held-row read
+i_wmsg_valid, i_wmsg              in    walk messages
+o_wmsg_ready                      out   walk messages
+o_leak                            out   leaked entries counted this cycle
+================================  ====  ======================================
+
+tgr_trig
+~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_fc_strobe, i_fc_cmd, i_fc_tag   in    fast command
+i_cfg                             in    ``config_t`` (programmed values)
+o_sync, o_seq, o_bcid,            out   crossing state
+o_open_span, o_epoch[EPOCHS]
+o_close_valid, o_close_seq,       out   close channel
+o_close_refs, o_close_row
+i_close_ready                     in    close channel
+i_done_valid, i_done_seq          in    close processed
+i_row_free_valid, i_row_free      in    held row released
+o_wd_valid, o_wd; i_wd_ready      o/i   walk dispatch
+o_ev_valid, o_ev; i_ev_ready      o/i   event descriptors
+i_served_done                     in    served event finished
+o_trig_lost, o_skipped            out   counter pulses
+o_scrub                           out   an active-configuration copy was
+                                        repaired
+================================  ====  ======================================
+
+tgr_walk
+~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_wd_valid, i_wd; o_wd_ready      i/o   walk dispatch
+o_hr_valid, o_hr_row              out   held-row read
+i_hr_grant, i_hr_data[G]          in    held-row read
+o_wk_valid[G], o_wk_entry[G]      out   link read
+i_wk_grant[G]                     in    link read
+i_lnk_next[G], i_lnk_single[G],   in    link read response
+i_lnk_double[G]
+o_rd_valid[G], o_rd_entry[G]      out   data read
+i_rd_grant[G], i_rd_data[G]       in    data read
+o_wmsg_valid, o_wmsg;             o/i   walk messages
+i_wmsg_ready
+o_start_valid                     out   walk dispatched
+o_hit_valid, o_hit                out   hits
+o_end_valid, o_end_slot,          out   walk finished
+o_end_truncated, o_end_corrected
+i_credit[W]                       in    slot buffer credits
+i_release_valid, i_release_slot   in    slot released
+================================  ====  ======================================
+
+A walk step on an entry that is not the last of its chain needs both the link
+read and the data read granted in the same cycle. A step on the last entry
+needs the data read only, because the link of a list tail is never read.
+
+tgr_evb
+~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_ev_valid, i_ev; o_ev_ready      i/o   event descriptors
+o_served_done                     out   served event finished
+i_start_valid                     in    walk dispatched
+i_hit_valid, i_hit                in    hits
+i_end_valid, i_end_slot,          in    walk finished
+i_end_truncated, i_end_corrected
+o_credit[W]                       out   slot buffer credits
+o_release_valid, o_release_slot   out   slot released
+o_item_valid, o_item;             o/i   event items
+i_item_ready
+o_event_sent, o_truncated         out   counter pulses
+================================  ====  ======================================
+
+tgr_enc
+~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_item_valid, i_item; o_item_ready i/o  event items
+o_word_valid, o_word; i_word_ready o/i  lane words
+================================  ====  ======================================
+
+tgr_lane
+~~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_word_valid, i_word; o_word_ready i/o  lane words
+i_prbs                            in    PRBS mode requested
+i_svc_valid, i_svc; o_svc_ready   i/o   service frames
+o_lane_valid, o_lane_block        out   66-bit blocks
+i_lane_ready                      in    serializer ready
+o_prbs_active                     out   PRBS mode in force
+o_block_tick                      out   a block was taken
+================================  ====  ======================================
+
+tgr_csr
+~~~~~~~
+
+================================  ====  ======================================
+Port                              Dir   Meaning
+================================  ====  ======================================
+i_clk, i_presetn                  in    clock, register-file reset
+APB4 slave ports                  io    as ``tgr_top``
+o_cfg                             out   ``config_t``
+i_inc                             in    ``counter_inc_t``
+i_sync, i_flist_error,            in    status inputs
+i_prbs_active
+o_svc_valid, o_svc; i_svc_ready   o/i   service frames
+i_block_tick                      in    lane block taken
+================================  ====  ======================================
+
+Storage
+-------
+
+============  ==========  ========================  =======================
+Structure     Owner       Size per group (x4)       Built from
+============  ==========  ========================  =======================
+Hit buffer    tgr_alloc   4 banks x 1,024 x 64      ``tgr_ram_1rw``, each bank
+                                                    4 x fakeram_256x64
+Link RAM      tgr_bucket  4,096 x 18                ``tgr_ram_1r1w``,
+                                                    fakeregfile_128x64, three
+                                                    links a row
+Directory     tgr_bucket  512 x 37 + 512 valid      ``tgr_ram_1r1w``,
+                          flops                     fakeregfile_128x64
+Held ring     tgr_expire  128 x 38                  ``tgr_ram_1r1w``,
+                                                    fakeregfile_128x64
+Free pool     tgr_alloc   head, tail, count, empty, flops
+                          fresh pointer, 4-entry
+                          pool
+Trigger       tgr_trig    32 served + 64 descriptors  flops
+queues
+============  ==========  ========================  =======================
+
+An entry is named by ``{row, bank}`` inside its group, so consecutive fresh
+entries rotate over the four banks.

@@ -1,0 +1,234 @@
+// Tangara-ROC shared types
+
+package tgr_pkg;
+
+  // Sizes
+  // The formal build defines TGR_SMALL to shrink the buffer, the ring and
+  // the held ring so that proofs run at four groups of eight entries.
+`ifdef TGR_SMALL
+  localparam int BANK_ROWS = 2;
+  localparam int RING_SLOTS = 8;
+  localparam int HELD_ROWS = 8;
+`else
+  localparam int BANK_ROWS = 1024;
+  localparam int RING_SLOTS = 512;
+  localparam int HELD_ROWS = 128;
+`endif
+
+  localparam int NUM_PORTS = 8;
+  localparam int NUM_GROUPS = 4;
+  localparam int GROUP_W = 2;
+  localparam int NUM_BANKS = 4;
+  localparam int BANK_W = 2;
+  localparam int BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int GROUP_ENTRIES = NUM_BANKS * BANK_ROWS;
+  localparam int ENTRY_W = BANK_ROW_W + BANK_W;
+  localparam int COUNT_W = ENTRY_W + 1;
+  localparam int SEQ_W = $clog2(RING_SLOTS);
+  localparam int HELD_W = $clog2(HELD_ROWS);
+  localparam int GRANTS = 4;
+
+  // Crossing time
+  localparam int BCID_W = 9;
+  localparam int AGE_W = 10;
+  localparam int EPOCHS = 4;
+  localparam int LAT_W = 9;
+  localparam int LAT_MIN = 16;
+  localparam int LAT_MAX = 500;
+  localparam int LAT_RESET = 500;
+  localparam int WIN_W = 3;
+  localparam int WIN_MAX = 4;
+  localparam int WIN_RESET = 4;
+  localparam int REFS_W = 3;
+  localparam int CROSSING_CYCLES = 12;
+
+  // Triggers and events
+  localparam int TAG_W = 5;
+  localparam int L1ID_W = 16;
+  localparam int LOST_W = 8;
+  localparam int TQ_DEPTH = 32;
+  localparam int SKIP_DEPTH = 32;
+  localparam int TSN_W = 6;
+  localparam int NUM_WALKS = 4;
+  localparam int WALK_W = 2;
+  localparam int OFFSET_W = 2;
+  localparam int HIT_BUF = 16;
+  localparam int HITS_W = 16;
+
+  // Queues between units
+  localparam int STREAM_DEPTH = 4;
+  localparam int CLOSE_DEPTH = 8;
+  localparam int POOL_DEPTH = 4;
+
+  // Link word
+  localparam int LINK_CHECK_W = 6;
+  localparam int LINK_W = ENTRY_W + LINK_CHECK_W;
+
+  // Lane
+  localparam int BLOCK_CYCLES = 6;
+  localparam int SERVICE_SPACING = 32;
+  localparam logic [7:0] BT_IDLE = 8'h1E;
+  localparam logic [7:0] BT_HEADER = 8'h78;
+  localparam logic [7:0] BT_TRAILER = 8'hE1;
+  localparam logic [7:0] BT_SERVICE = 8'h4B;
+  localparam logic [1:0] SYNC_DATA = 2'b10;
+  localparam logic [1:0] SYNC_CTRL = 2'b01;
+  localparam logic [7:0] SVC_READBACK = 8'h01;
+  localparam logic [7:0] SVC_MONITOR = 8'h02;
+
+  // Region record, 62 bits, stored whole
+  localparam int ADDR_W = 13;
+  localparam int PIXELS = 8;
+  localparam int TOT_W = 4;
+  localparam int REC_W = ADDR_W + PIXELS + PIXELS * TOT_W + BCID_W;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [PIXELS-1:0] hitmap;
+    logic [PIXELS-1:0][TOT_W-1:0] tot;
+    logic [BCID_W-1:0] stamp;
+  } rec_t;
+
+  // Fast commands
+  typedef enum logic [2:0] {
+    FC_NOP  = 3'd0,
+    FC_TRIG = 3'd1,
+    FC_BCR  = 3'd2,
+    FC_ECR  = 3'd3,
+    FC_CAL  = 3'd4
+  } fc_cmd_e;
+
+  // Crossing state seen by the ingress
+  typedef struct packed {
+    logic valid;
+    logic full;
+    logic [BCID_W-1:0] end_bcid;
+    logic [AGE_W-1:0] end_age;
+  } epoch_t;
+
+  // Ingress to alloc, one stream per group
+  typedef struct packed {
+    logic is_close;
+    logic [SEQ_W-1:0] seq;
+    rec_t rec;
+  } stream_item_t;
+
+  // Alloc to bucket
+  typedef struct packed {
+    logic is_decide;
+    logic [SEQ_W-1:0] seq;
+    logic [ENTRY_W-1:0] entry;
+  } bucket_op_t;
+
+  // Sublist of one crossing in one group
+  typedef struct packed {
+    logic [ENTRY_W-1:0] head;
+    logic [ENTRY_W-1:0] tail;
+    logic [COUNT_W-1:0] count;
+  } list_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    list_t list;
+  } decide_t;
+
+  // Held ring row, one per group
+  typedef struct packed {
+    logic truncated;
+    list_t list;
+  } held_t;
+
+  // Trigger to walk
+  typedef struct packed {
+    logic [HELD_W-1:0] first_row;
+    logic [WIN_W-1:0] window;
+  } walk_desc_t;
+
+  // Walk to expire, in issue order
+  typedef struct packed {
+    logic is_trunc;
+    logic [HELD_W-1:0] row;
+    logic [GROUP_W-1:0] group;
+    logic [ENTRY_W-1:0] tail;
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] leaked;
+  } walk_msg_t;
+
+  // Trigger to event builder, in trigger order
+  typedef struct packed {
+    logic skipped;
+    logic [TAG_W-1:0] tag;
+    logic [BCID_W-1:0] bcid;
+    logic [L1ID_W-1:0] l1id;
+    logic [WIN_W-1:0] window;
+    logic [LOST_W-1:0] lost;
+  } event_desc_t;
+
+  // Walk to event builder
+  typedef struct packed {
+    logic [WALK_W-1:0] slot;
+    logic [OFFSET_W-1:0] offset;
+    rec_t rec;
+  } walk_hit_t;
+
+  // Event builder to encoder
+  typedef enum logic [1:0] {
+    ITEM_HEADER  = 2'd0,
+    ITEM_HIT     = 2'd1,
+    ITEM_TRAILER = 2'd2
+  } item_kind_e;
+
+  typedef struct packed {
+    logic [HITS_W-1:0] hits;
+    logic truncated;
+    logic corrected;
+    logic [TAG_W-1:0] tag;
+  } trailer_t;
+
+  typedef struct packed {
+    item_kind_e kind;
+    event_desc_t header;
+    logic [OFFSET_W-1:0] offset;
+    rec_t rec;
+    trailer_t trailer;
+  } evb_item_t;
+
+  // Encoder to lane
+  typedef struct packed {
+    logic ctrl;
+    logic [63:0] payload;
+  } lane_word_t;
+
+  // Register file to lane
+  typedef struct packed {
+    logic [7:0] kind;
+    logic [15:0] addr;
+    logic [31:0] value;
+  } service_t;
+
+  // Configuration from the register file
+  typedef struct packed {
+    logic [LAT_W-1:0] latency;
+    logic [WIN_W-1:0] window;
+    logic [8:0] cal_delay;
+    logic [TAG_W-1:0] cal_tag;
+    logic prbs;
+    logic monitor;
+    logic [15:0] monitor_period;
+  } config_t;
+
+  // Counter increments into the register file
+  typedef struct packed {
+    logic [4:0] lost_hits;
+    logic [3:0] late_hits;
+    logic trig_lost;
+    logic skipped;
+    logic event_sent;
+    logic [2:0] corrected;
+    logic [2:0] uncorrectable;
+    logic [COUNT_W+1:0] leaked;
+    logic truncated;
+    logic scrub;
+  } counter_inc_t;
+
+endpackage
