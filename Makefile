@@ -1,0 +1,61 @@
+# Tangara-ROC build targets
+
+TOP ?= tgr_top
+RTL_F ?= rtl/tgr_top.f
+ASAP7_F ?= rtl/tgr_top_asap7.f
+MACRO_MODELS := syn/models/fakeram_256x64.v syn/models/fakeregfile_128x64.v
+BUILD := build
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
+SLANG := slang --top $(TOP)
+
+.PHONY: lint elab test model synth pnr coverage formal mutants clean
+
+# Lint both shipped builds
+lint:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: verilator on $(RTL_F)"
+	$(VERILATOR_LINT) -f $(RTL_F)
+	@echo "lint: verilator on $(ASAP7_F) with macro models"
+	$(VERILATOR_LINT) -f $(ASAP7_F) $(MACRO_MODELS)
+	@echo "lint: slang on $(RTL_F)"
+	$(SLANG) -f $(RTL_F)
+	@echo "lint: slang on $(ASAP7_F) with macro models"
+	$(SLANG) -f $(ASAP7_F) $(MACRO_MODELS)
+	@echo "lint: passed"
+
+# Elaborate in Yosys, then reject latches, loops and bad drivers
+ELAB_SCRIPT := read_slang -f $(RTL_F) --top $(TOP); hierarchy -top $(TOP); proc; flatten; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; check -assert
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys on $(RTL_F), log in $(BUILD)/elab/elab.log"
+	yosys -q -l $(BUILD)/elab/elab.log -p '$(ELAB_SCRIPT)'
+	@echo "elab: passed"
+
+test:
+	python3 dv/run_tests.py
+
+model:
+	@test -f dv/model/run.sh || { echo "model: dv/model/run.sh is missing"; exit 1; }
+	bash dv/model/run.sh
+
+synth pnr:
+	@test -f syn/Makefile || { echo "$@: syn/Makefile is missing"; exit 1; }
+	$(MAKE) -C syn $@
+
+coverage:
+	@test -f dv/coverage.sh || { echo "coverage: dv/coverage.sh is missing"; exit 1; }
+	bash dv/coverage.sh
+
+formal:
+	@test -f formal/Makefile || { echo "formal: formal/Makefile is missing"; exit 1; }
+	$(MAKE) -C formal
+
+mutants:
+	@test -f dv/mutants/run.sh || { echo "mutants: dv/mutants/run.sh is missing"; exit 1; }
+	bash dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,173 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan. A second review of the plan followed
+later. Each row below is a fault that a reviewer showed with a concrete case,
+the fix now in the design, and the test or run that covers it. Test names are
+those of ``dv/tests.list`` (``make test``) unless stated. Where a covering
+test does not exist yet, the row says so, and the known-issues list in the
+README carries it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A core reset alone at BCID 300 with no BCR after it restarts the
+       crossing counter at 0. Stamps are then converted in the wrong epoch
+       and, once 512 crossings have passed, events carry another crossing's
+       hits.
+     - Data corruption
+     - After a core reset the instance is unsynchronized until the first
+       BCR. Records are judged late and counted and triggers are skipped
+       until then. ``STATUS.SYNCED`` shows the state.
+     - ``core_reset``
+   * - R2
+     - LATENCY 16 and WINDOW 4, a trigger one crossing before a BCR that
+       activates LATENCY 500. Three crossings of its window never close, so
+       its event blocks every later one and the skip queue overflows.
+     - Data corruption
+     - After a BCR that changes LATENCY or WINDOW, crossings keep closing on
+       the old schedule for ``W_old - 1`` strobes, then pause or catch up.
+     - ``latency_change``
+   * - R3
+     - The prefetch empties the free list while the tail register still
+       names an entry that is now a live sublist head, and a splice writes
+       its link. Or a splice at the head races a prefetch read. Chains
+       cross and entries are lost or allocated twice.
+     - Data corruption
+     - Explicit empty state. A splice writes the link of the free-list tail
+       or, when the list is empty after the same cycle's pop, loads head and
+       tail. The prefetch never reads the tail's link, and the splice write
+       and the tail update happen in one cycle, so no write is pending.
+     - Murphi models (``make model``); ``tb_alloc`` unit test; full buffer
+       during a splice in the list-path testbench (not written yet)
+   * - R4
+     - With the lane stalled, 32 served and 32 skipped triggers queued, a
+       lost trigger takes a sequence number that no queue holds, and the
+       event builder waits for it forever.
+     - Hang
+     - Only queued triggers take a sequence number. The next header carries
+       the number of triggers lost since the previous header.
+     - ``lost_triggers``
+   * - R5
+     - PRBS mode set in the middle of an event mixes PRBS payloads with hit
+       words. Leaving PRBS mode or a core reset loses the scrambler history
+       and garbles the start of the next event.
+     - Data corruption
+     - The mode changes only between events. The first block after leaving
+       PRBS mode or after a core reset is an idle.
+     - ``prbs``, ``reset_stalled``
+   * - R6
+     - With the lane stalled, one large event holds rows r0 to r3 while 31
+       empty events finish. Trigger 33 is given row r0 again and overwrites
+       a live row.
+     - Data corruption
+     - A served trigger keeps its credit until its trailer leaves the event
+       builder, in trigger order. Admission also checks that the rows it
+       newly needs are free. An assertion in ``tgr_expire`` checks that a
+       close never writes a busy row.
+     - ``big_event_stall``
+   * - R7
+     - Two walks in flight and one free buffer slot for the younger. All
+       four group engines issue a read for it in one cycle, three results
+       have nowhere to go and block the older walk.
+     - Hang
+     - Per-walk credits, taken by an engine before it issues a read, shared
+       by the four engines.
+     - ``overlap_stall``; ``tb_walk`` unit test
+   * - R8
+     - After reset the walk reads the link of each chain's last entry, which
+       was never written. Most such words decode as uncorrectable, so events
+       are marked truncated with no fault present.
+     - Target miss
+     - The link of a list tail is never read, neither by the walk nor by the
+       prefetch.
+     - ``random_init``, ``hit_loss_12``
+   * - R9
+     - Fresh entries handed out in order all sit in one bank, so at LATENCY
+       16 and WINDOW 1 the walk loses about a quarter of its reads to bank
+       conflicts.
+     - Minor
+     - The bank is in the low bits of the entry index, and the allocator
+       picks a pool entry whose bank differs from the walk's read bank.
+     - One write and one read a cycle per group in the list-path testbench
+       (not written yet)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The three copies of a configuration register have the same next-state
+       logic, so synthesis merges them into one flop and the vote reduces to
+       that flop. One upset then corrupts the value for good.
+     - Data corruption
+     - Each copy is its own instance marked ``keep_hierarchy`` with its
+       register marked ``keep``.
+     - ``tb_prim`` (vote and scrub in RTL). The netlist check that three
+       registers per bit remain after ``make synth`` has not been run yet.
+   * - S2
+     - An uncorrectable link cuts a free list while six records and a CLOSE
+       wait in the group stream. The sixth record finds no entry and blocks
+       the CLOSE, and every group stops closing.
+     - Hang
+     - The allocator drops the record at the head of its stream, counted in
+       LOST_HITS, when its group has nothing allocatable and nothing on the
+       way.
+     - ``tb_alloc`` unit test; ``link_error`` at the top level covers the
+       walk case only
+   * - S3
+     - At LATENCY 16 a record taken into a full skid buffer waits behind
+       other ports while its crossing closes and is then judged late,
+       although it arrived before the window closed.
+     - Data corruption
+     - Lateness is judged at the port handshake. The ingress holds the
+       CLOSE marker of a crossing back until no record of that crossing is
+       left inside it.
+     - ``tb_ingress`` unit test; ``random``
+   * - S4
+     - Two BCRs 20 crossings apart. A hit stamped 390 that drains 36
+       crossings later is converted in the wrong epoch and lands in an event
+       111 crossings away with no error.
+     - Data corruption
+     - The instance tracks four BCR epochs and resolves a stamp in the
+       newest epoch that holds it. A stamp that no tracked epoch holds is
+       judged late and counted, and a trigger whose window leaves the
+       tracked epochs is skipped, so nothing is misplaced.
+     - ``bcid_wrap``
+   * - S5
+     - The last entry of a linked free list is the tail, whose link is never
+       read, so it can never join the pool. At 35 hits per crossing a group
+       is left with one free entry, a record waits for it, and the closes
+       behind the record never come.
+     - Hang
+     - The tail joins the pool without a link read, and the list becomes
+       empty in the same stage where a splice chooses between a link write
+       and loading head and tail.
+     - Murphi models; ``tb_alloc`` unit test
+   * - S6
+     - The active LATENCY and WINDOW are single registers. An upset of
+       LATENCY bit 8 turns 500 into 244, closes 256 crossings early and
+       frees their hits before their triggers arrive.
+     - Data corruption
+     - The active values are held in voted, scrubbed triple registers like
+       the programmed ones, loaded at core reset and at BCR.
+     - ``tb_trig`` unit test (copy forced, vote holds)
