@@ -1,0 +1,695 @@
+// Walk and event builder testbench
+
+module tb_walk;
+  import tgr_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 20000;
+  localparam int TB_ENTRIES = GROUP_ENTRIES;
+
+  // Expected event
+  class event_c;
+    int id;
+    event_desc_t desc;
+    bit served;
+    int first_row;
+    int window;
+    int exp_hits;
+    bit exp_truncated;
+    bit exp_corrected;
+    int unsigned exp_set[logic [63:0]];
+  endclass
+
+  // Expected truncation message
+  class trunc_c;
+    int row;
+    int group;
+    int tail;
+    int count;
+    int leaked;
+  endclass
+
+  logic clk;
+  logic rst_n;
+
+  // Walk ports
+  logic wd_valid;
+  walk_desc_t wd;
+  logic wd_ready;
+  logic hr_valid;
+  logic [HELD_W-1:0] hr_row;
+  logic hr_grant;
+  held_t hr_data[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] wk_valid;
+  logic [ENTRY_W-1:0] wk_entry[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] wk_grant;
+  logic [ENTRY_W-1:0] lnk_next[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] lnk_single;
+  logic [NUM_GROUPS-1:0] lnk_double;
+  logic [NUM_GROUPS-1:0] rd_valid;
+  logic [ENTRY_W-1:0] rd_entry[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] rd_grant;
+  rec_t rd_data[NUM_GROUPS];
+  logic wmsg_valid;
+  walk_msg_t wmsg;
+  logic wmsg_ready;
+  logic start_valid;
+  logic hit_valid;
+  walk_hit_t hit;
+  logic end_valid;
+  logic [WALK_W-1:0] end_slot;
+  logic end_truncated;
+  logic end_corrected;
+  logic [NUM_WALKS-1:0] credit;
+  logic release_valid;
+  logic [WALK_W-1:0] release_slot;
+
+  // Event builder ports
+  logic ev_valid;
+  event_desc_t ev;
+  logic ev_ready;
+  logic served_done;
+  logic item_valid;
+  evb_item_t item;
+  logic item_ready;
+  logic event_sent;
+  logic truncated_pulse;
+
+  // Random grant and ready bits
+  logic hr_rand_r;
+  logic wmsg_rand_r;
+  logic item_rand_r;
+  logic [NUM_GROUPS-1:0] wk_rand_r;
+  logic [NUM_GROUPS-1:0] rd_rand_r;
+  logic stall;
+
+  // Memory models
+  int link_next_m[NUM_GROUPS][TB_ENTRIES];
+  int link_err_m[NUM_GROUPS][TB_ENTRIES];
+  int owner_m[NUM_GROUPS][TB_ENTRIES];
+  rec_t rec_m[NUM_GROUPS][TB_ENTRIES];
+  int alloc_ptr[NUM_GROUPS];
+  held_t held_m[HELD_ROWS][NUM_GROUPS];
+  int row_cross[HELD_ROWS];
+  int row_ref[HELD_ROWS];
+
+  // Queues
+  event_c expect_q[$];
+  event_c wd_q[$];
+  event_c desc_q[$];
+  event_c hr_ev_q[$];
+  int hr_off_q[$];
+  trunc_c trunc_q[$];
+
+  // Settings
+  int num_events;
+  int max_len;
+  int double_pct;
+  int single_pct;
+  int skip_pct;
+  int stall_cycles;
+
+  // Progress
+  int passed;
+  int failed;
+  int cycle;
+  int last_progress;
+  int created;
+  int completed;
+  int cur_cross;
+  int last_made;
+  int burst_left;
+  int stall_left;
+  int served_count;
+  int truncated_count;
+  int corrected_count;
+  int skipped_count;
+  int trunc_msgs;
+  int done_pulses;
+  int release_pulses;
+  int sent_pulses;
+  int truncated_pulses;
+  event_c cur_ev;
+  int recv_hits;
+
+  tgr_walk u_walk (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_wd_valid     (wd_valid),
+      .i_wd           (wd),
+      .o_wd_ready     (wd_ready),
+      .o_hr_valid     (hr_valid),
+      .o_hr_row       (hr_row),
+      .i_hr_grant     (hr_grant),
+      .i_hr_data      (hr_data),
+      .o_wk_valid     (wk_valid),
+      .o_wk_entry     (wk_entry),
+      .i_wk_grant     (wk_grant),
+      .i_lnk_next     (lnk_next),
+      .i_lnk_single   (lnk_single),
+      .i_lnk_double   (lnk_double),
+      .o_rd_valid     (rd_valid),
+      .o_rd_entry     (rd_entry),
+      .i_rd_grant     (rd_grant),
+      .i_rd_data      (rd_data),
+      .o_wmsg_valid   (wmsg_valid),
+      .o_wmsg         (wmsg),
+      .i_wmsg_ready   (wmsg_ready),
+      .o_start_valid  (start_valid),
+      .o_hit_valid    (hit_valid),
+      .o_hit          (hit),
+      .o_end_valid    (end_valid),
+      .o_end_slot     (end_slot),
+      .o_end_truncated(end_truncated),
+      .o_end_corrected(end_corrected),
+      .i_credit       (credit),
+      .i_release_valid(release_valid),
+      .i_release_slot (release_slot)
+  );
+
+  tgr_evb u_evb (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_ev_valid     (ev_valid),
+      .i_ev           (ev),
+      .o_ev_ready     (ev_ready),
+      .o_served_done  (served_done),
+      .i_start_valid  (start_valid),
+      .i_hit_valid    (hit_valid),
+      .i_hit          (hit),
+      .i_end_valid    (end_valid),
+      .i_end_slot     (end_slot),
+      .i_end_truncated(end_truncated),
+      .i_end_corrected(end_corrected),
+      .o_credit       (credit),
+      .o_release_valid(release_valid),
+      .o_release_slot (release_slot),
+      .o_item_valid   (item_valid),
+      .o_item         (item),
+      .i_item_ready   (item_ready),
+      .o_event_sent   (event_sent),
+      .o_truncated    (truncated_pulse)
+  );
+
+  // Grant in the same cycle as the request
+  assign hr_grant = hr_valid && hr_rand_r;
+  assign wk_grant = wk_valid & wk_rand_r;
+  assign rd_grant = rd_valid & rd_rand_r;
+  assign wmsg_ready = wmsg_rand_r;
+  assign item_ready = item_rand_r && !stall;
+  assign stall = (stall_left != 0);
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Record a check result
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom % 32'(high - low + 1));
+  endfunction
+
+  // Build the lists of one new crossing
+  function automatic void make_crossing(int crossing);
+    int row;
+    int len;
+    int entries[$];
+    row = crossing % HELD_ROWS;
+    row_cross[row] = crossing;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      len = random_range(0, max_len);
+      entries = {};
+      for (int i = 0; i < len; i++) begin
+        int e;
+        int owner_row;
+        e = alloc_ptr[g];
+        alloc_ptr[g] = (alloc_ptr[g] + 1) % TB_ENTRIES;
+        owner_row = owner_m[g][e] % HELD_ROWS;
+        if (owner_m[g][e] >= 0 && row_cross[owner_row] == owner_m[g][e] && row_ref[owner_row] != 0) begin
+          $display("FAIL: testbench entry pool wrapped onto a live list");
+          failed++;
+        end
+        owner_m[g][e] = crossing;
+        rec_m[g][e] = rec_t'({2'(g), 12'(e), 16'($urandom), 32'($urandom)});
+        link_err_m[g][e] = 0;
+        link_next_m[g][e] = -1;
+        entries.push_back(e);
+      end
+      for (int i = 0; i + 1 < len; i++) begin
+        link_next_m[g][entries[i]] = entries[i+1];
+      end
+      if (len >= 2 && random_range(0, 99) < single_pct) begin
+        link_err_m[g][entries[random_range(0, len-2)]] = 1;
+      end
+      if (len >= 2 && random_range(0, 99) < double_pct) begin
+        link_err_m[g][entries[random_range(0, len-2)]] = 2;
+      end
+      held_m[row][g].truncated  = 1'b0;
+      held_m[row][g].list.head  = (len > 0) ? ENTRY_W'(entries[0]) : ENTRY_W'($urandom);
+      held_m[row][g].list.tail  = (len > 0) ? ENTRY_W'(entries[len-1]) : ENTRY_W'($urandom);
+      held_m[row][g].list.count = COUNT_W'(len);
+    end
+  endfunction
+
+  // Create the next trigger, served or skipped
+  function automatic void make_event();
+    event_c e;
+    int gap;
+    int window;
+    bit skip;
+    bit burst;
+    e = new;
+    e.id = created;
+    burst = (burst_left != 0);
+    gap = burst ? 1 : random_range(0, 3);
+    window = burst ? WIN_MAX : random_range(1, WIN_MAX);
+    cur_cross += gap;
+    skip = !burst && (random_range(0, 99) < skip_pct);
+    if (!skip) begin
+      for (int c = cur_cross - window + 1; c <= cur_cross; c++) begin
+        if (c > last_made && row_ref[c%HELD_ROWS] != 0) begin
+          skip = 1'b1;
+        end
+      end
+    end
+    e.served = !skip;
+    e.window = window;
+    e.first_row = (cur_cross - window + 1) % HELD_ROWS;
+    e.desc.skipped = skip;
+    e.desc.tag = TAG_W'($urandom);
+    e.desc.bcid = BCID_W'($urandom);
+    e.desc.l1id = L1ID_W'(created);
+    e.desc.window = WIN_W'(window);
+    e.desc.lost = LOST_W'($urandom);
+    if (!skip) begin
+      for (int c = last_made + 1; c <= cur_cross; c++) begin
+        make_crossing(c);
+      end
+      if (cur_cross > last_made) begin
+        last_made = cur_cross;
+      end
+      for (int k = 0; k < window; k++) begin
+        row_ref[(e.first_row+k)%HELD_ROWS]++;
+        hr_ev_q.push_back(e);
+        hr_off_q.push_back(k);
+      end
+      wd_q.push_back(e);
+      served_count++;
+    end else begin
+      skipped_count++;
+    end
+    desc_q.push_back(e);
+    expect_q.push_back(e);
+    if (burst_left != 0) begin
+      burst_left--;
+    end
+    created++;
+  endfunction
+
+  // Work out what a chain over one held list returns
+  function automatic void expect_chain(event_c e, int k, int row, int g, held_t h);
+    int entry;
+    int n;
+    entry = int'(h.list.head);
+    n = int'(h.list.count);
+    if (h.truncated) begin
+      e.exp_truncated = 1'b1;
+    end
+    for (int i = 0; i < n; i++) begin
+      logic [63:0] key;
+      key = {2'(k), rec_m[g][entry]};
+      if (e.exp_set.exists(key)) begin
+        e.exp_set[key]++;
+      end else begin
+        e.exp_set[key] = 1;
+      end
+      e.exp_hits++;
+      if (i == n - 1) begin
+        break;
+      end
+      if (link_err_m[g][entry] == 2) begin
+        trunc_c t;
+        t = new;
+        t.row = row;
+        t.group = g;
+        t.tail = entry;
+        t.count = i + 1;
+        t.leaked = n - (i + 1);
+        trunc_q.push_back(t);
+        e.exp_truncated = 1'b1;
+        break;
+      end
+      if (link_err_m[g][entry] == 1) begin
+        e.exp_corrected = 1'b1;
+      end
+      entry = link_next_m[g][entry];
+    end
+  endfunction
+
+  // Serve a held-row read
+  task automatic serve_held_row();
+    event_c e;
+    int k;
+    int row;
+    if (hr_ev_q.size() == 0) begin
+      check(0, "held-row read with no walk expecting one");
+      return;
+    end
+    e   = hr_ev_q.pop_front();
+    k   = hr_off_q.pop_front();
+    row = (e.first_row + k) % HELD_ROWS;
+    check(int'(hr_row) == row, $sformatf("held row %0d read, %0d expected", hr_row, row));
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      hr_data[g] <= held_m[row][g];
+      expect_chain(e, k, row, g, held_m[row][g]);
+    end
+  endtask
+
+  // Take a walk message as the expire would
+  task automatic take_message();
+    int row;
+    int g;
+    bit found;
+    row = int'(wmsg.row);
+    g   = int'(wmsg.group);
+    if (wmsg.is_trunc) begin
+      trunc_msgs++;
+      found = 1'b0;
+      for (int i = 0; i < trunc_q.size(); i++) begin
+        if (!found && trunc_q[i].row == row && trunc_q[i].group == g
+            && trunc_q[i].tail == int'(wmsg.tail) && trunc_q[i].count == int'(wmsg.count)
+            && trunc_q[i].leaked == int'(wmsg.leaked)) begin
+          trunc_q.delete(i);
+          found = 1'b1;
+        end
+      end
+      check(found, $sformatf(
+            "unexpected truncation row %0d group %0d tail %0d count %0d leaked %0d",
+            row,
+            g,
+            wmsg.tail,
+            wmsg.count,
+            wmsg.leaked
+            ));
+      check(row_ref[row] != 0, $sformatf("truncation for row %0d after its last walk", row));
+      if (!held_m[row][g].truncated) begin
+        held_m[row][g].truncated  = 1'b1;
+        held_m[row][g].list.tail  = wmsg.tail;
+        held_m[row][g].list.count = wmsg.count;
+      end
+    end else begin
+      check(row_ref[row] != 0, $sformatf("row done for row %0d with no walk on it", row));
+      if (row_ref[row] != 0) begin
+        row_ref[row]--;
+      end
+      if (row_ref[row] == 0) begin
+        bit pending;
+        pending = 1'b0;
+        foreach (trunc_q[i]) begin
+          if (trunc_q[i].row == row) begin
+            pending = 1'b1;
+          end
+        end
+        check(!pending, $sformatf("row %0d done before its truncation", row));
+      end
+    end
+  endtask
+
+  // Check one event item
+  task automatic take_item();
+    last_progress = cycle;
+    unique case (item.kind)
+      ITEM_HEADER: begin
+        check(cur_ev == null, "header inside an event");
+        if (expect_q.size() == 0) begin
+          check(0, "header with no event expected");
+        end else begin
+          cur_ev = expect_q.pop_front();
+          recv_hits = 0;
+          check(item.header == cur_ev.desc, $sformatf("header of event %0d", cur_ev.id));
+        end
+      end
+      ITEM_HIT: begin
+        logic [63:0] key;
+        key = {item.offset, item.rec};
+        if (cur_ev == null) begin
+          check(0, "hit outside an event");
+        end else begin
+          recv_hits++;
+          if (cur_ev.exp_set.exists(key) && cur_ev.exp_set[key] != 0) begin
+            cur_ev.exp_set[key]--;
+          end else begin
+            check(0, $sformatf(
+                  "event %0d unexpected hit offset %0d addr %0h",
+                  cur_ev.id,
+                  item.offset,
+                  item.rec.addr
+                  ));
+          end
+        end
+      end
+      ITEM_TRAILER: begin
+        if (cur_ev == null) begin
+          check(0, "trailer outside an event");
+        end else begin
+          int missing;
+          missing = 0;
+          foreach (cur_ev.exp_set[key]) begin
+            missing += int'(cur_ev.exp_set[key]);
+          end
+          check(missing == 0, $sformatf("event %0d missing %0d hits", cur_ev.id, missing));
+          check(recv_hits == cur_ev.exp_hits, $sformatf(
+                "event %0d got %0d hits, %0d expected", cur_ev.id, recv_hits, cur_ev.exp_hits));
+          check(int'(item.trailer.hits) == recv_hits, $sformatf(
+                "event %0d trailer count %0d", cur_ev.id, item.trailer.hits));
+          check(item.trailer.truncated == cur_ev.exp_truncated, $sformatf(
+                "event %0d truncated flag %0d", cur_ev.id, item.trailer.truncated));
+          check(item.trailer.corrected == cur_ev.exp_corrected, $sformatf(
+                "event %0d corrected flag %0d", cur_ev.id, item.trailer.corrected));
+          check(item.trailer.tag == cur_ev.desc.tag, $sformatf("event %0d trailer tag", cur_ev.id));
+          if (cur_ev.exp_truncated) begin
+            truncated_count++;
+          end
+          if (cur_ev.exp_corrected) begin
+            corrected_count++;
+          end
+          completed++;
+          if (completed % 50 == 0) begin
+            $display("tb_walk: %0d events checked at cycle %0d", completed, cycle);
+          end
+          cur_ev = null;
+        end
+      end
+      default: begin
+        check(0, "unknown item kind");
+      end
+    endcase
+  endtask
+
+  // Run the models on every clock
+  always @(posedge clk) begin
+    cycle++;
+    hr_rand_r   <= (random_range(0, 99) < 70);
+    wmsg_rand_r <= (random_range(0, 99) < 60);
+    item_rand_r <= (random_range(0, 99) < 75);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      wk_rand_r[g] <= (random_range(0, 99) < 70);
+      rd_rand_r[g] <= (random_range(0, 99) < 80);
+    end
+
+    if (rst_n) begin
+      // Answer link and data reads, junk otherwise
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (wk_valid[g] && wk_grant[g]) begin
+          int e;
+          e = int'(wk_entry[g]);
+          check(link_next_m[g][e] >= 0, $sformatf("group %0d link of tail entry %0d read", g, e));
+          lnk_next[g]   <= ENTRY_W'(link_next_m[g][e] < 0 ? 0 : link_next_m[g][e]);
+          lnk_single[g] <= (link_err_m[g][e] == 1);
+          lnk_double[g] <= (link_err_m[g][e] == 2);
+        end else begin
+          lnk_next[g]   <= ENTRY_W'($urandom);
+          lnk_single[g] <= 1'($urandom);
+          lnk_double[g] <= 1'($urandom);
+        end
+        if (rd_valid[g] && rd_grant[g]) begin
+          rd_data[g] <= rec_m[g][int'(rd_entry[g])];
+        end else begin
+          rd_data[g] <= rec_t'(REC_W'({$urandom, $urandom}));
+        end
+      end
+
+      // Held rows, then messages
+      if (hr_valid && hr_grant) begin
+        serve_held_row();
+      end else begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          hr_data[g] <= held_t'($bits(held_t)'({$urandom, $urandom}));
+        end
+      end
+      if (wmsg_valid && wmsg_ready) begin
+        take_message();
+      end
+
+      // Event items
+      if (item_valid && item_ready) begin
+        take_item();
+      end
+
+      // Counter and release pulses
+      if (served_done) done_pulses++;
+      if (release_valid) release_pulses++;
+      if (event_sent) sent_pulses++;
+      if (truncated_pulse) truncated_pulses++;
+
+      // Dispatches in order
+      if (wd_valid && wd_ready) begin
+        void'(wd_q.pop_front());
+      end
+      if (!wd_valid || wd_ready) begin
+        if (wd_q.size() != 0 && random_range(0, 99) < 50) begin
+          wd_valid <= 1'b1;
+          wd.first_row <= HELD_W'(wd_q[0].first_row);
+          wd.window <= WIN_W'(wd_q[0].window);
+        end else begin
+          wd_valid <= 1'b0;
+        end
+      end
+
+      // Descriptors in order
+      if (ev_valid && ev_ready) begin
+        void'(desc_q.pop_front());
+      end
+      if (!ev_valid || ev_ready) begin
+        if (desc_q.size() != 0 && random_range(0, 99) < 60) begin
+          ev_valid <= 1'b1;
+          ev <= desc_q[0].desc;
+        end else begin
+          ev_valid <= 1'b0;
+        end
+      end
+
+      // Triggers, with a burst of overlapping windows under a stalled sink
+      if (stall_left != 0) begin
+        stall_left--;
+        last_progress = cycle;
+      end
+      if (created < num_events && (created - completed) < 12 && random_range(0, 99) < 10) begin
+        if (created == num_events / 3 || created == (2 * num_events) / 3) begin
+          burst_left = 8;
+          stall_left = stall_cycles;
+          $display("tb_walk: burst of overlapping walks with the sink stalled at event %0d",
+                   created);
+        end
+        make_event();
+      end
+    end
+  end
+
+  // Stop on a hang
+  always @(posedge clk) begin
+    if (rst_n && !stall && (cycle - last_progress) > WATCHDOG_CYCLES) begin
+      check(0, $sformatf(
+            "no progress for %0d cycles, %0d of %0d events done",
+            WATCHDOG_CYCLES,
+            completed,
+            num_events
+            ));
+      finish_test();
+    end
+  end
+
+  task automatic finish_test();
+    int live_rows;
+    live_rows = 0;
+    for (int r = 0; r < HELD_ROWS; r++) begin
+      if (row_ref[r] != 0) begin
+        live_rows++;
+      end
+    end
+    check(live_rows == 0, $sformatf("%0d held rows still referenced", live_rows));
+    check(trunc_q.size() == 0, $sformatf("%0d truncation messages never sent", trunc_q.size()));
+    check(expect_q.size() == 0, $sformatf("%0d events never emitted", expect_q.size()));
+    check(done_pulses == served_count, $sformatf(
+          "served done %0d, %0d expected", done_pulses, served_count));
+    check(release_pulses == served_count, $sformatf("releases %0d", release_pulses));
+    check(sent_pulses == created, $sformatf("event pulses %0d", sent_pulses));
+    check(truncated_pulses == truncated_count, $sformatf(
+          "truncated pulses %0d, %0d expected", truncated_pulses, truncated_count));
+    check(!wmsg_valid, "walk messages left over");
+    if (double_pct > 0 && max_len >= 2) begin
+      check(truncated_count > 0, "no truncated event was produced");
+    end
+    if (single_pct > 0 && max_len >= 2) begin
+      check(corrected_count > 0, "no corrected event was produced");
+    end
+    $display(
+        "tb_walk: %0d events (%0d served, %0d skipped, %0d truncated, %0d corrected), %0d truncation messages",
+        created, served_count, skipped_count, truncated_count, corrected_count, trunc_msgs);
+    $display("tb_walk: %0d passed, %0d failed", passed, failed);
+    $finish;
+  endtask
+
+  // Reset, run, finish
+  initial begin
+    if (!$value$plusargs("events=%d", num_events)) num_events = 300;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 8;
+    if (!$value$plusargs("double_pct=%d", double_pct)) double_pct = 3;
+    if (!$value$plusargs("single_pct=%d", single_pct)) single_pct = 5;
+    if (!$value$plusargs("skip_pct=%d", skip_pct)) skip_pct = 20;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 4000;
+    $display("tb_walk: %0d events, lists up to %0d, %0d%% double and %0d%% single link errors",
+             num_events, max_len, double_pct, single_pct);
+
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    last_progress = 0;
+    created = 0;
+    completed = 0;
+    cur_cross = 10;
+    last_made = 5;
+    burst_left = 0;
+    stall_left = 0;
+    cur_ev = null;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      alloc_ptr[g] = 0;
+      for (int e = 0; e < TB_ENTRIES; e++) begin
+        link_next_m[g][e] = -1;
+        link_err_m[g][e] = 0;
+        owner_m[g][e] = -1;
+      end
+    end
+    for (int r = 0; r < HELD_ROWS; r++) begin
+      row_ref[r]   = 0;
+      row_cross[r] = -1;
+    end
+
+    rst_n = 1'b0;
+    wd_valid = 1'b0;
+    wd = '0;
+    ev_valid = 1'b0;
+    ev = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      hr_data[g]  = '0;
+      lnk_next[g] = '0;
+      rd_data[g]  = '0;
+    end
+    lnk_single = '0;
+    lnk_double = '0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("tb_walk: reset released");
+
+    wait (completed == num_events);
+    repeat (200) @(posedge clk);
+    finish_test();
+  end
+
+endmodule
