@@ -60,8 +60,14 @@ package tgr_pkg;
   localparam int CLOSE_DEPTH = 8;
   localparam int POOL_DEPTH = 4;
 
-  // Link word
-  localparam int LINK_CHECK_W = 6;
+  // Link word, extended Hamming code of one entry index
+  function automatic int secded_check_bits(int data_bits);
+    int parity = 1;
+    while ((1 << parity) < data_bits + parity + 1) parity++;
+    return parity + 1;
+  endfunction
+
+  localparam int LINK_CHECK_W = secded_check_bits(ENTRY_W);
   localparam int LINK_W = ENTRY_W + LINK_CHECK_W;
 
   // Lane

@@ -1,0 +1,638 @@
+// Bucket unit testbench
+
+module tb_bucket;
+  import tgr_pkg::*;
+
+  localparam int CYCLES = 20000;
+  localparam int PHASE_CYCLES = 500;
+  localparam int SETTLE = 8;
+  localparam int WINDOW = 4;
+  localparam int HALF = GROUP_ENTRIES / 2;
+  localparam int PF = 0;
+  localparam int WK = 1;
+  localparam int FAULT_GROUP = 1;
+  localparam int CODE_W = LINK_W;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int passed;
+  int failed;
+  int errors;
+  int seed;
+
+  // DUT ports
+  logic [NUM_GROUPS-1:0] op_valid;
+  bucket_op_t [NUM_GROUPS-1:0] op;
+  logic [NUM_GROUPS-1:0] dec_valid;
+  decide_t [NUM_GROUPS-1:0] dec;
+  logic [NUM_GROUPS-1:0] pf_valid;
+  logic [NUM_GROUPS-1:0][ENTRY_W-1:0] pf_entry;
+  logic [NUM_GROUPS-1:0] pf_grant;
+  logic [NUM_GROUPS-1:0] wk_valid;
+  logic [NUM_GROUPS-1:0][ENTRY_W-1:0] wk_entry;
+  logic [NUM_GROUPS-1:0] wk_grant;
+  logic [NUM_GROUPS-1:0][ENTRY_W-1:0] lnk_next;
+  logic [NUM_GROUPS-1:0] lnk_single;
+  logic [NUM_GROUPS-1:0] lnk_double;
+  logic [NUM_GROUPS-1:0] sw_valid;
+  logic [NUM_GROUPS-1:0][ENTRY_W-1:0] sw_entry;
+  logic [NUM_GROUPS-1:0][ENTRY_W-1:0] sw_next;
+  logic [NUM_GROUPS-1:0] sw_ready;
+  logic [NUM_GROUPS-1:0] corrected;
+  logic [NUM_GROUPS-1:0] uncorrectable;
+
+  // Directory and link model
+  bit dir_live[NUM_GROUPS][RING_SLOTS];
+  list_t dir_list[NUM_GROUPS][RING_SLOTS];
+  int tail_uses[NUM_GROUPS][GROUP_ENTRIES];
+  logic [ENTRY_W-1:0] link_value[NUM_GROUPS][GROUP_ENTRIES];
+  bit link_known[NUM_GROUPS][GROUP_ENTRIES];
+  int link_time[NUM_GROUPS][GROUP_ENTRIES];
+  int known_entries[NUM_GROUPS][$];
+  decide_t dec_expect[NUM_GROUPS][$];
+
+  // Stimulus state
+  int seq_lo[NUM_GROUPS];
+  int seq_hi[NUM_GROUPS];
+  int last_seq[NUM_GROUPS];
+  int op_percent;
+  bit read_active[NUM_GROUPS][2];
+  int read_wait[NUM_GROUPS][2];
+  bit rsp_pending[NUM_GROUPS];
+  logic [ENTRY_W-1:0] rsp_expect[NUM_GROUPS];
+  int reads_checked;
+  int decides_checked;
+  int splices_taken;
+  int links_appended;
+
+  tgr_bucket dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_op_valid     (op_valid),
+      .i_op           (op),
+      .o_dec_valid    (dec_valid),
+      .o_dec          (dec),
+      .i_pf_valid     (pf_valid),
+      .i_pf_entry     (pf_entry),
+      .o_pf_grant     (pf_grant),
+      .i_wk_valid     (wk_valid),
+      .i_wk_entry     (wk_entry),
+      .o_wk_grant     (wk_grant),
+      .o_lnk_next     (lnk_next),
+      .o_lnk_single   (lnk_single),
+      .o_lnk_double   (lnk_double),
+      .i_sw_valid     (sw_valid),
+      .i_sw_entry     (sw_entry),
+      .i_sw_next      (sw_next),
+      .o_sw_ready     (sw_ready),
+      .o_corrected    (corrected),
+      .o_uncorrectable(uncorrectable)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Record one test result
+  task automatic finish_test(input string name);
+    if (errors == 0) begin
+      passed++;
+      $display("tb_bucket: %s passed", name);
+    end else begin
+      failed++;
+      $display("FAIL tb_bucket: %s failed with %0d errors", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  // Report a mismatch
+  task automatic report(input string message);
+    errors++;
+    if (errors <= 10) begin
+      $display("FAIL %s at cycle %0d", message, cycle);
+    end
+  endtask
+
+  // Draw a percentage event
+  function automatic bit chance(input int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // Check whether a read of an entry is outstanding
+  function automatic bit read_busy(input int g, input int entry);
+    return (read_active[g][PF] && (int'(pf_entry[g]) == entry)) ||
+        (read_active[g][WK] && (int'(wk_entry[g]) == entry));
+  endfunction
+
+  // Write a link in the model
+  task automatic model_link(input int g, input int entry, input logic [ENTRY_W-1:0] next);
+    if (!link_known[g][entry]) begin
+      known_entries[g].push_back(entry);
+    end
+    link_known[g][entry] = 1'b1;
+    link_value[g][entry] = next;
+    link_time[g][entry]  = cycle;
+  endtask
+
+  // Apply an append to the model
+  task automatic model_append(input int g, input int slot, input int entry);
+    if (!dir_live[g][slot]) begin
+      dir_live[g][slot] = 1'b1;
+      dir_list[g][slot].head = ENTRY_W'(entry);
+      dir_list[g][slot].count = COUNT_W'(1);
+    end else begin
+      model_link(g, int'(dir_list[g][slot].tail), ENTRY_W'(entry));
+      tail_uses[g][dir_list[g][slot].tail]--;
+      dir_list[g][slot].count = dir_list[g][slot].count + 1'b1;
+      links_appended++;
+    end
+    dir_list[g][slot].tail = ENTRY_W'(entry);
+    tail_uses[g][entry]++;
+  endtask
+
+  // Apply a decide to the model
+  task automatic model_decide(input int g, input int slot);
+    decide_t result;
+    result.seq = SEQ_W'(slot);
+    if (dir_live[g][slot]) begin
+      result.list = dir_list[g][slot];
+      tail_uses[g][dir_list[g][slot].tail]--;
+    end else begin
+      result.list = '0;
+    end
+    dir_live[g][slot] = 1'b0;
+    dec_expect[g].push_back(result);
+  endtask
+
+  // Clear the model after a core reset
+  task automatic model_reset();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int s = 0; s < RING_SLOTS; s++) begin
+        dir_live[g][s] = 1'b0;
+      end
+      for (int e = 0; e < GROUP_ENTRIES; e++) begin
+        tail_uses[g][e] = 0;
+      end
+      dec_expect[g].delete();
+      seq_lo[g] = 0;
+      seq_hi[g] = 1;
+      last_seq[g] = 0;
+      read_active[g][PF] = 1'b0;
+      read_active[g][WK] = 1'b0;
+      read_wait[g][PF] = 0;
+      read_wait[g][WK] = 0;
+      rsp_pending[g] = 1'b0;
+    end
+  endtask
+
+  // Find a settled entry for a read
+  function automatic int pick_read_entry(input int g);
+    int entry;
+    if (known_entries[g].size() == 0) begin
+      return -1;
+    end
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      entry = known_entries[g][$urandom_range(known_entries[g].size()-1)];
+      if ((cycle - link_time[g][entry] >= SETTLE) && (tail_uses[g][entry] == 0) && !read_busy(
+              g, entry
+          )) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Drive one group's op for this cycle
+  task automatic drive_op(input int g);
+    int slot;
+    int entry;
+    op_valid[g] = 1'b0;
+    op[g] = '0;
+    if ((seq_hi[g] - seq_lo[g] < WINDOW) && chance(10)) begin
+      seq_hi[g]++;
+    end
+    if (!chance(op_percent)) begin
+      return;
+    end
+    if (chance(12)) begin
+      slot = seq_lo[g] % RING_SLOTS;
+      op_valid[g] = 1'b1;
+      op[g].is_decide = 1'b1;
+      op[g].seq = SEQ_W'(slot);
+      model_decide(g, slot);
+      seq_lo[g]++;
+      if (seq_hi[g] == seq_lo[g]) begin
+        seq_hi[g]++;
+      end
+      return;
+    end
+    if (chance(70) && (last_seq[g] >= seq_lo[g]) && (last_seq[g] < seq_hi[g])) begin
+      slot = last_seq[g];
+    end else begin
+      slot = seq_lo[g] + $urandom_range(seq_hi[g] - seq_lo[g] - 1);
+    end
+    entry = $urandom_range(HALF - 1);
+    if (read_busy(g, entry)) begin
+      return;
+    end
+    last_seq[g] = slot;
+    slot = slot % RING_SLOTS;
+    op_valid[g] = 1'b1;
+    op[g].is_decide = 1'b0;
+    op[g].seq = SEQ_W'(slot);
+    op[g].entry = ENTRY_W'(entry);
+    model_append(g, slot, entry);
+  endtask
+
+  // Drive one group's splice write
+  task automatic drive_splice(input int g);
+    int entry;
+    if (sw_valid[g] || !chance(20)) begin
+      return;
+    end
+    entry = HALF + $urandom_range(HALF - 1);
+    if (read_busy(g, entry)) begin
+      return;
+    end
+    sw_valid[g] = 1'b1;
+    sw_entry[g] = ENTRY_W'(entry);
+    sw_next[g]  = ENTRY_W'($urandom_range(GROUP_ENTRIES - 1));
+  endtask
+
+  // Drive one group's link reads
+  task automatic drive_reads(input int g);
+    int entry;
+    if (!read_active[g][PF] && chance(30)) begin
+      entry = pick_read_entry(g);
+      if (entry >= 0) begin
+        read_active[g][PF] = 1'b1;
+        read_wait[g][PF] = 0;
+        pf_entry[g] = ENTRY_W'(entry);
+      end
+    end
+    if (!read_active[g][WK] && chance(30)) begin
+      entry = pick_read_entry(g);
+      if (entry >= 0) begin
+        read_active[g][WK] = 1'b1;
+        read_wait[g][WK] = 0;
+        wk_entry[g] = ENTRY_W'(entry);
+      end
+    end
+    pf_valid[g] = read_active[g][PF];
+    wk_valid[g] = read_active[g][WK];
+  endtask
+
+  // Check the registered outputs of the last cycle
+  task automatic check_outputs(input int g, input bit expect_clean);
+    decide_t expected;
+    if (rsp_pending[g]) begin
+      reads_checked++;
+      if (lnk_next[g] !== rsp_expect[g] || lnk_single[g] || lnk_double[g]) begin
+        report($sformatf(
+               "group %0d link read: got %0d s%0b d%0b, expected %0d",
+               g,
+               lnk_next[g],
+               lnk_single[g],
+               lnk_double[g],
+               rsp_expect[g]
+               ));
+      end
+      rsp_pending[g] = 1'b0;
+    end
+    if (expect_clean && (corrected[g] || uncorrectable[g])) begin
+      report($sformatf("group %0d error pulse with no fault", g));
+    end
+    if (dec_valid[g]) begin
+      decides_checked++;
+      if (dec_expect[g].size() == 0) begin
+        report($sformatf("group %0d unexpected decide result seq %0d", g, dec[g].seq));
+      end else begin
+        expected = dec_expect[g].pop_front();
+        if ((dec[g].seq !== expected.seq) || (dec[g].list.count !== expected.list.count) ||
+            ((expected.list.count != 0) && ((dec[g].list.head !== expected.list.head) ||
+                                            (dec[g].list.tail !== expected.list.tail)))) begin
+          report($sformatf(
+                 "group %0d decide: got seq %0d {%0d, %0d, %0d}, expected seq %0d {%0d, %0d, %0d}",
+                 g,
+                 dec[g].seq,
+                 dec[g].list.head,
+                 dec[g].list.tail,
+                 dec[g].list.count,
+                 expected.seq,
+                 expected.list.head,
+                 expected.list.tail,
+                 expected.list.count
+                 ));
+        end
+      end
+    end
+  endtask
+
+  // Take this cycle's grants and splice
+  task automatic sample_grants(input int g);
+    if (pf_grant[g] && wk_grant[g]) begin
+      report($sformatf("group %0d two grants", g));
+    end
+    if ((pf_grant[g] && !pf_valid[g]) || (wk_grant[g] && !wk_valid[g])) begin
+      report($sformatf("group %0d grant without request", g));
+    end
+    if (pf_valid[g] && !pf_grant[g] && !wk_grant[g]) begin
+      report($sformatf("group %0d request left idle", g));
+    end
+    if (pf_grant[g]) begin
+      rsp_pending[g] = 1'b1;
+      rsp_expect[g] = link_value[g][pf_entry[g]];
+      read_active[g][PF] = 1'b0;
+    end else if (pf_valid[g]) begin
+      read_wait[g][PF]++;
+    end
+    if (wk_grant[g]) begin
+      rsp_pending[g] = 1'b1;
+      rsp_expect[g] = link_value[g][wk_entry[g]];
+      read_active[g][WK] = 1'b0;
+    end else if (wk_valid[g]) begin
+      read_wait[g][WK]++;
+    end
+    if ((read_wait[g][PF] > 1) || (read_wait[g][WK] > 1)) begin
+      report($sformatf("group %0d read waited past one cycle", g));
+    end
+    if (sw_valid[g] && sw_ready[g]) begin
+      model_link(g, int'(sw_entry[g]), sw_next[g]);
+      splices_taken++;
+    end
+  endtask
+
+  // Release a taken splice before the next drive
+  task automatic retire_splice(input int g);
+    if (sw_valid[g] && sw_ready[g]) begin
+      sw_valid[g] = 1'b0;
+    end
+  endtask
+
+  // Run one cycle of random traffic
+  task automatic random_cycle(input bit traffic);
+    @(negedge clk);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      check_outputs(g, 1'b1);
+      if (traffic) begin
+        drive_op(g);
+        drive_splice(g);
+        drive_reads(g);
+      end else begin
+        op_valid[g] = 1'b0;
+      end
+    end
+    #1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      sample_grants(g);
+    end
+    @(posedge clk);
+    #1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      retire_splice(g);
+    end
+  endtask
+
+  // Clear all inputs
+  task automatic idle_inputs();
+    op_valid = '0;
+    op       = '0;
+    pf_valid = '0;
+    pf_entry = '0;
+    wk_valid = '0;
+    wk_entry = '0;
+    sw_valid = '0;
+    sw_entry = '0;
+    sw_next  = '0;
+  endtask
+
+  // Read one link of the fault group alone
+  task automatic read_fault_link(input int entry, output logic [ENTRY_W-1:0] next,
+                                 output logic single, output logic double,
+                                 output logic counted_single, output logic counted_double);
+    @(negedge clk);
+    pf_valid[FAULT_GROUP] = 1'b1;
+    pf_entry[FAULT_GROUP] = ENTRY_W'(entry);
+    #1;
+    if (!pf_grant[FAULT_GROUP]) begin
+      report("fault read not granted");
+    end
+    @(negedge clk);
+    pf_valid[FAULT_GROUP] = 1'b0;
+    next = lnk_next[FAULT_GROUP];
+    single = lnk_single[FAULT_GROUP];
+    double = lnk_double[FAULT_GROUP];
+    @(negedge clk);
+    counted_single = corrected[FAULT_GROUP];
+    counted_double = uncorrectable[FAULT_GROUP];
+  endtask
+
+  // Find a settled entry of the fault group
+  function automatic int pick_fault_entry(input int avoid);
+    foreach (known_entries[FAULT_GROUP][i]) begin
+      if ((known_entries[FAULT_GROUP][i] != avoid) &&
+          (tail_uses[FAULT_GROUP][known_entries[FAULT_GROUP][i]] == 0)) begin
+        return known_entries[FAULT_GROUP][i];
+      end
+    end
+    return -1;
+  endfunction
+
+  // Main sequence
+  initial begin
+    logic [ENTRY_W-1:0] next;
+    logic single;
+    logic double;
+    logic counted_single;
+    logic counted_double;
+    logic [ENTRY_W-1:0] expected;
+    int entry;
+    int other;
+    int old_slot;
+    int bit_a;
+    int bit_b;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_bucket: seed %0d, %0d cycles", seed, CYCLES);
+
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    cycle = 0;
+    op_percent = 80;
+    idle_inputs();
+    model_reset();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int e = 0; e < GROUP_ENTRIES; e++) begin
+        link_known[g][e] = 1'b0;
+        link_time[g][e]  = 0;
+      end
+    end
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // Random op, splice and read streams
+    $display("tb_bucket: random streams");
+    for (int c = 0; c < CYCLES; c++) begin
+      if (c % PHASE_CYCLES == 0) begin
+        op_percent = chance(50) ? 100 : 50;
+      end
+      random_cycle(1'b1);
+      if (c % 5000 == 4999) begin
+        $display("tb_bucket: %0d cycles, %0d decides, %0d reads checked", c + 1, decides_checked,
+                 reads_checked);
+      end
+    end
+    idle_inputs();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      read_active[g][PF] = 1'b0;
+      read_active[g][WK] = 1'b0;
+    end
+    repeat (SETTLE) random_cycle(1'b0);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (dec_expect[g].size() != 0) begin
+        report($sformatf("group %0d %0d decide results missing", g, dec_expect[g].size()));
+      end
+    end
+    $display("tb_bucket: %0d decides, %0d reads, %0d appended links, %0d splice writes",
+             decides_checked, reads_checked, links_appended, splices_taken);
+    if ((decides_checked < 1000) || (reads_checked < 1000) || (splices_taken < 100)) begin
+      report("random streams too thin");
+    end
+    finish_test("random streams");
+
+    // Fault injection, single flip
+    $display("tb_bucket: single bit flip");
+    entry = pick_fault_entry(-1);
+    if (entry < 0) begin
+      report("no settled entry for the fault");
+    end else begin
+      expected = link_value[FAULT_GROUP][entry];
+      bit_a = $urandom_range(CODE_W - 1);
+      dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][bit_a] =
+          ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][bit_a];
+      read_fault_link(entry, next, single, double, counted_single, counted_double);
+      if ((next !== expected) || (single !== 1'b1) || (double !== 1'b0)) begin
+        report($sformatf(
+               "single flip of bit %0d: got %0d s%0b d%0b, expected %0d s1 d0",
+               bit_a,
+               next,
+               single,
+               double,
+               expected
+               ));
+      end
+      if ((counted_single !== 1'b1) || (counted_double !== 1'b0)) begin
+        report("single flip not counted as corrected");
+      end
+    end
+    finish_test("single bit flip");
+
+    // Fault injection, double flip
+    $display("tb_bucket: double bit flip");
+    other = pick_fault_entry(entry);
+    if (other < 0) begin
+      report("no second settled entry for the fault");
+    end else begin
+      bit_a = $urandom_range(CODE_W - 1);
+      bit_b = (bit_a + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+      dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_a] =
+          ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_a];
+      dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_b] =
+          ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_b];
+      read_fault_link(other, next, single, double, counted_single, counted_double);
+      if ((single !== 1'b0) || (double !== 1'b1)) begin
+        report($sformatf(
+               "double flip of bits %0d and %0d: got s%0b d%0b, expected s0 d1",
+               bit_a,
+               bit_b,
+               single,
+               double
+               ));
+      end
+      if ((counted_single !== 1'b0) || (counted_double !== 1'b1)) begin
+        report("double flip not counted as uncorrectable");
+      end
+    end
+    finish_test("double bit flip");
+
+    // Splice write repairs the word
+    $display("tb_bucket: rewrite after fault");
+    if (other >= 0) begin
+      expected = ENTRY_W'($urandom_range(GROUP_ENTRIES - 1));
+      @(negedge clk);
+      sw_valid[FAULT_GROUP] = 1'b1;
+      sw_entry[FAULT_GROUP] = ENTRY_W'(other);
+      sw_next[FAULT_GROUP]  = expected;
+      #1;
+      if (!sw_ready[FAULT_GROUP]) begin
+        report("splice write refused on an idle pipeline");
+      end
+      @(negedge clk);
+      sw_valid[FAULT_GROUP] = 1'b0;
+      read_fault_link(other, next, single, double, counted_single, counted_double);
+      if ((next !== expected) || single || double || counted_single || counted_double) begin
+        report(
+            $sformatf(
+            "rewritten link: got %0d s%0b d%0b, expected %0d clean", next, single, double, expected
+            ));
+      end
+    end
+    finish_test("rewrite after fault");
+
+    // Reset empties every slot
+    $display("tb_bucket: reset clears the directory");
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < 6; c++) begin
+        @(negedge clk);
+        op_valid[g] = 1'b1;
+        op[g].is_decide = 1'b0;
+        op[g].seq = SEQ_W'(100 + g);
+        op[g].entry = ENTRY_W'(c);
+      end
+      @(negedge clk);
+      op_valid[g] = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      old_slot = 100 + g;
+      @(negedge clk);
+      check_outputs(g, 1'b0);
+      op_valid[g] = 1'b1;
+      op[g].is_decide = 1'b1;
+      op[g].seq = SEQ_W'(old_slot);
+      model_decide(g, old_slot);
+      @(negedge clk);
+      op_valid[g] = 1'b0;
+      repeat (3) begin
+        @(negedge clk);
+        check_outputs(g, 1'b0);
+      end
+      if (dec_expect[g].size() != 0) begin
+        report($sformatf("group %0d decide after reset missing", g));
+      end
+    end
+    finish_test("reset clears the directory");
+
+    $display("tb_bucket: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
