@@ -2,6 +2,10 @@
 
 package tgr_pkg;
 
+  // Every unit imports the whole package and uses a part of it, so unused
+  // constants are expected here.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Sizes
   // The formal build defines TGR_SMALL to shrink the buffer, the ring and
   // the held ring so that proofs run at four groups of eight entries.
@@ -236,5 +240,7 @@ package tgr_pkg;
     logic truncated;
     logic scrub;
   } counter_inc_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,354 @@
+// Record ingress
+
+module tgr_ingress
+  import tgr_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic         [ NUM_PORTS-1:0] i_cg_valid,
+    output logic         [ NUM_PORTS-1:0] o_cg_ready,
+    input  rec_t                          i_cg_record   [ NUM_PORTS],
+    input  logic                          i_sync,
+    input  logic         [     SEQ_W-1:0] i_seq,
+    input  logic         [     SEQ_W-1:0] i_open_span,
+    input  epoch_t                        i_epoch       [    EPOCHS],
+    input  logic         [     SEQ_W-1:0] i_close_seq,
+    input  logic                          i_close_take,
+    output logic                          o_close_ready,
+    output logic         [NUM_GROUPS-1:0] o_stream_valid,
+    output stream_item_t                  o_stream_item [NUM_GROUPS],
+    input  logic         [NUM_GROUPS-1:0] i_stream_ready,
+    input  logic         [   COUNT_W-1:0] i_free_count  [NUM_GROUPS],
+    output logic         [           3:0] o_late_count,
+    output logic         [           2:0] o_nofree_count
+);
+
+  localparam int LIMIT_W = $clog2(GRANTS + 1);
+  localparam int FIFO_COUNT_W = $clog2(STREAM_DEPTH + 1);
+  localparam int SLOT_W = $clog2(NUM_PORTS + 1);
+  localparam int LATE_W = 4;
+  localparam int NOFREE_W = 3;
+  localparam logic [LIMIT_W-1:0] ALL_GRANTS = LIMIT_W'(GRANTS);
+  localparam logic [FIFO_COUNT_W:0] RECORD_ROOM = (FIFO_COUNT_W + 1)'(STREAM_DEPTH - 2);
+  localparam logic [FIFO_COUNT_W:0] CLOSE_ROOM = (FIFO_COUNT_W + 1)'(STREAM_DEPTH - 1);
+
+  // Crossing state copy
+  logic sync_r;
+  logic [SEQ_W-1:0] seq_r;
+  logic [SEQ_W-1:0] open_span_r;
+  logic [EPOCHS-1:0] epoch_valid_r;
+  logic [EPOCHS-1:0] epoch_full_r;
+  logic [EPOCHS-1:0][BCID_W-1:0] epoch_end_bcid_r;
+  logic [EPOCHS-1:0] epoch_span_ok_r;
+  logic [EPOCHS-1:0] epoch_span_ok_nxt;
+  logic [EPOCHS-1:0][AGE_W-1:0] epoch_span_r;
+  logic [EPOCHS-1:0][AGE_W-1:0] epoch_span_nxt;
+  logic [EPOCHS-1:0][SEQ_W-1:0] epoch_base_r;
+  logic [EPOCHS-1:0][SEQ_W-1:0] epoch_base_nxt;
+  logic [SEQ_W-1:0] close_age;
+  logic close_open;
+
+  // Ports
+  logic [NUM_PORTS-1:0] port_hold;
+  logic [NUM_PORTS-1:0] port_late;
+  logic [NUM_PORTS-1:0] port_valid;
+  stream_item_t port_item[NUM_PORTS];
+  logic [NUM_PORTS-1:0] grant;
+  logic [LIMIT_W-1:0] grant_count;
+  logic [LIMIT_W-1:0] limit;
+  logic [NUM_PORTS-1:0][SLOT_W-1:0] slot;
+
+  // Groups
+  logic [NUM_GROUPS-1:0][FIFO_COUNT_W-1:0] fifo_count;
+  logic [NUM_GROUPS-1:0][FIFO_COUNT_W-1:0] fifo_rec_count;
+  logic [NUM_GROUPS-1:0][COUNT_W-1:0] pending;
+  logic [NUM_GROUPS-1:0][COUNT_W-1:0] effective;
+  logic [NUM_GROUPS-1:0] has_free;
+  logic [NUM_GROUPS-1:0] has_room;
+  logic [NUM_GROUPS-1:0] able;
+  logic [NUM_GROUPS-1:0] close_room;
+  logic [NUM_GROUPS-1:0] steer_hold;
+  logic nofree;
+  logic [NUM_GROUPS-1:0][GROUP_W-1:0] rank_r;
+  logic [NUM_GROUPS-1:0][GROUP_W-1:0] rank_nxt;
+  logic [NUM_GROUPS-1:0][LIMIT_W-1:0] position;
+  stream_item_t close_item;
+
+  // Steer stage
+  logic [NUM_GROUPS-1:0] steer_valid_r;
+  logic [NUM_GROUPS-1:0] steer_valid_nxt;
+  stream_item_t steer_item_r[NUM_GROUPS];
+  stream_item_t steer_item_nxt[NUM_GROUPS];
+
+  // Counters
+  logic [LATE_W-1:0] late_count_r;
+  logic [LATE_W-1:0] late_count_nxt;
+  logic [NOFREE_W-1:0] nofree_count_r;
+  logic [NOFREE_W-1:0] nofree_count_nxt;
+
+  // Precompute span and base per epoch
+  // The span test is done as distance <= open_span - end_age, so the age sum
+  // never wraps at AGE_W bits even when end_age has saturated.
+  always_comb begin
+    for (int i = 0; i < EPOCHS; i++) begin
+      epoch_span_ok_nxt[i] = i_epoch[i].end_age <= AGE_W'(i_open_span);
+      epoch_span_nxt[i] = AGE_W'(i_open_span) - i_epoch[i].end_age;
+      epoch_base_nxt[i] = i_seq - i_epoch[i].end_age[SEQ_W-1:0] - i_epoch[i].end_bcid[SEQ_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_r          <= 1'b0;
+      seq_r           <= '0;
+      open_span_r     <= '0;
+      epoch_valid_r   <= '0;
+      epoch_full_r    <= '0;
+      epoch_span_ok_r <= '0;
+    end else begin
+      sync_r          <= i_sync;
+      seq_r           <= i_seq;
+      open_span_r     <= i_open_span;
+      epoch_span_ok_r <= epoch_span_ok_nxt;
+      for (int i = 0; i < EPOCHS; i++) begin
+        epoch_valid_r[i] <= i_epoch[i].valid;
+        epoch_full_r[i]  <= i_epoch[i].full;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < EPOCHS; i++) begin
+      epoch_end_bcid_r[i] <= i_epoch[i].end_bcid;
+    end
+    epoch_span_r <= epoch_span_nxt;
+    epoch_base_r <= epoch_base_nxt;
+  end
+
+  // Check closing crossing against the copied open window
+  assign close_age  = seq_r - i_close_seq;
+  assign close_open = sync_r && (close_age <= open_span_r);
+
+  // Column-group ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    tgr_ingress_port u_port (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_cg_valid      (i_cg_valid[p]),
+        .o_cg_ready      (o_cg_ready[p]),
+        .i_cg_record     (i_cg_record[p]),
+        .i_sync          (sync_r),
+        .i_epoch_valid   (epoch_valid_r),
+        .i_epoch_full    (epoch_full_r),
+        .i_epoch_end_bcid(epoch_end_bcid_r),
+        .i_epoch_span_ok (epoch_span_ok_r),
+        .i_epoch_span    (epoch_span_r),
+        .i_epoch_base    (epoch_base_r),
+        .i_close_seq     (i_close_seq),
+        .i_close_open    (close_open),
+        .o_close_hold    (port_hold[p]),
+        .o_late          (port_late[p]),
+        .o_valid         (port_valid[p]),
+        .o_item          (port_item[p]),
+        .i_pop           (grant[p])
+    );
+  end
+
+  // Find groups able to take a record
+  // Room is kept for the record and for a marker that may be pushed in the
+  // cycle before it, so the able set needs no knowledge of i_close_take.
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      pending[g] = COUNT_W'(fifo_rec_count[g]) + COUNT_W'(steer_valid_r[g]);
+      has_free[g] = i_free_count[g] > pending[g];
+      effective[g] = has_free[g] ? i_free_count[g] - pending[g] : '0;
+      has_room[g] = ({1'b0, fifo_count[g]} + (FIFO_COUNT_W + 1)'(steer_valid_r[g])) <= RECORD_ROOM;
+      able[g] = has_free[g] && has_room[g];
+    end
+  end
+
+  assign nofree = !(|has_free);
+
+  // Limit grants to able groups
+  always_comb begin
+    limit = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      limit = limit + LIMIT_W'(able[g]);
+    end
+    if (nofree) begin
+      limit = ALL_GRANTS;
+    end
+  end
+
+  // Arbitrate ports
+  tgr_rr_multi #(
+      .N(NUM_PORTS),
+      .G(GRANTS)
+  ) u_arbiter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (port_valid),
+      .i_limit(limit),
+      .o_gnt  (grant),
+      .o_count(grant_count)
+  );
+
+  // Number granted ports in port order
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      slot[p] = '0;
+      for (int q = 0; q < p; q++) begin
+        slot[p] = slot[p] + SLOT_W'(grant[q]);
+      end
+    end
+  end
+
+  // Place able groups in rank order
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      position[g] = '0;
+      for (int h = 0; h < NUM_GROUPS; h++) begin
+        if (able[h] && (rank_r[h] < rank_r[g])) begin
+          position[g] = position[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Steer the n-th granted record to the n-th able group
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      steer_valid_nxt[g] = !nofree && able[g] && (position[g] < grant_count);
+      steer_item_nxt[g]  = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (grant[p] && (slot[p] == SLOT_W'(position[g]))) begin
+          steer_item_nxt[g] = steer_item_nxt[g] | port_item[p];
+        end
+      end
+    end
+  end
+
+  // Rank groups by effective free count
+  // The ranking is registered to keep the compare tree off the grant path, so
+  // steering uses the order of the previous cycle.
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      rank_nxt[g] = '0;
+      for (int h = 0; h < NUM_GROUPS; h++) begin
+        if ((effective[h] > effective[g]) || ((effective[h] == effective[g]) && (h < g))) begin
+          rank_nxt[g] = rank_nxt[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        rank_r[g] <= GROUP_W'(g);
+      end
+      steer_valid_r <= '0;
+    end else begin
+      rank_r        <= rank_nxt;
+      steer_valid_r <= steer_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    steer_item_r <= steer_item_nxt;
+  end
+
+  // Build close marker
+  always_comb begin
+    close_item          = '0;
+    close_item.is_close = 1'b1;
+    close_item.seq      = i_close_seq;
+  end
+
+  // Group streams
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_stream
+    tgr_ingress_stream u_stream (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_rec_push  (steer_valid_r[g]),
+        .i_rec_item  (steer_item_r[g]),
+        .i_close_push(i_close_take),
+        .i_close_item(close_item),
+        .o_valid     (o_stream_valid[g]),
+        .o_item      (o_stream_item[g]),
+        .i_ready     (i_stream_ready[g]),
+        .o_count     (fifo_count[g]),
+        .o_rec_count (fifo_rec_count[g])
+    );
+  end
+
+  // Accept a close when no record of it is held
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      close_room[g] = ({1'b0, fifo_count[g]} + (FIFO_COUNT_W + 1)'(steer_valid_r[g])) <= CLOSE_ROOM;
+      steer_hold[g] = steer_valid_r[g] && (steer_item_r[g].seq == i_close_seq);
+    end
+  end
+
+  assign o_close_ready = (&close_room) && !(|port_hold) && !(|steer_hold);
+
+  // Count dropped records
+  always_comb begin
+    late_count_nxt = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      late_count_nxt = late_count_nxt + LATE_W'(port_late[p]);
+    end
+    nofree_count_nxt = nofree ? NOFREE_W'(grant_count) : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_count_r   <= '0;
+      nofree_count_r <= '0;
+    end else begin
+      late_count_r   <= late_count_nxt;
+      nofree_count_r <= nofree_count_nxt;
+    end
+  end
+
+  assign o_late_count   = late_count_r;
+  assign o_nofree_count = nofree_count_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_close_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_take |-> o_close_ready)
+  else $error("tgr_ingress: close marker pushed while a record of its crossing is held");
+
+  a_late_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late_count <= LATE_W'(NUM_PORTS))
+  else $error("tgr_ingress: late count out of range");
+
+  a_nofree_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nofree_count <= NOFREE_W'(GRANTS))
+  else $error("tgr_ingress: no-free count out of range");
+
+  a_grant_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(grant) <= GRANTS)
+  else $error("tgr_ingress: more grants than groups");
+
+  a_steer_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nofree || ($countones(
+      steer_valid_nxt
+  ) == int'(grant_count)))
+  else $error("tgr_ingress: granted record not steered");
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_assert
+    a_steer_able :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) steer_valid_nxt[g] |-> able[g])
+    else $error("tgr_ingress: record steered to a group that cannot take it");
+
+    for (genvar h = g + 1; h < NUM_GROUPS; h++) begin : g_rank
+      a_rank_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_r[g] != rank_r[h])
+      else $error("tgr_ingress: ranking is not a permutation");
+    end
+  end
+`endif
+
+endmodule
