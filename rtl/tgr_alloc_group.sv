@@ -1,0 +1,454 @@
+// Allocator of one group
+
+module tgr_alloc_group
+  import tgr_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_stream_valid,
+    input  stream_item_t               i_stream_item,
+    output logic                       o_stream_ready,
+    output logic         [COUNT_W-1:0] o_free_count,
+    output logic                       o_op_valid,
+    output bucket_op_t                 o_op,
+    output logic                       o_pf_valid,
+    output logic         [ENTRY_W-1:0] o_pf_entry,
+    input  logic                       i_pf_grant,
+    input  logic         [ENTRY_W-1:0] i_lnk_next,
+    input  logic                       i_lnk_double,
+    output logic                       o_sw_valid,
+    output logic         [ENTRY_W-1:0] o_sw_entry,
+    output logic         [ENTRY_W-1:0] o_sw_next,
+    input  logic                       i_sw_ready,
+    input  logic                       i_spl_valid,
+    input  list_t                      i_spl_list,
+    output logic                       o_spl_ready,
+    input  logic                       i_rd_valid,
+    input  logic         [ENTRY_W-1:0] i_rd_entry,
+    output logic                       o_rd_grant,
+    output rec_t                       o_rd_data,
+    output logic                       o_drop,
+    output logic         [COUNT_W-1:0] o_leak,
+    output logic                       o_flist_error
+);
+
+  localparam int BANK_DATA_W = 64;
+  localparam int POOL_W = $clog2(POOL_DEPTH);
+  localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] ALL_ENTRIES = COUNT_W'(GROUP_ENTRIES);
+  localparam logic [POOL_COUNT_W-1:0] POOL_FULL = POOL_COUNT_W'(POOL_DEPTH);
+  localparam logic [COUNT_W-1:0] ONE_ENTRY = COUNT_W'(1);
+  localparam logic [COUNT_W-1:0] TWO_ENTRIES = COUNT_W'(2);
+
+  // Fresh pointer
+  logic [COUNT_W-1:0] fresh_r;
+  logic [COUNT_W-1:0] fresh_nxt;
+
+  // Prefetch pool
+  logic [POOL_DEPTH-1:0] pool_valid_r;
+  logic [POOL_DEPTH-1:0] pool_valid_nxt;
+  logic [ENTRY_W-1:0] pool_entry_r[POOL_DEPTH];
+  logic [POOL_COUNT_W-1:0] pool_count;
+
+  // Linked free list
+  logic empty_r;
+  logic empty_nxt;
+  logic [ENTRY_W-1:0] head_r;
+  logic [ENTRY_W-1:0] head_nxt;
+  logic [ENTRY_W-1:0] tail_r;
+  logic [ENTRY_W-1:0] tail_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic [COUNT_W-1:0] count_kept;
+
+  // Prefetch read
+  logic read_wait_r;
+  logic resp_valid_r;
+  logic resp_valid_nxt;
+  logic [ENTRY_W-1:0] resp_next_r;
+  logic resp_double_r;
+  logic resp_take;
+  logic resp_good;
+  logic cut;
+  logic take_single;
+  logic drained;
+  logic pool_add;
+  logic [POOL_W-1:0] add_slot;
+  logic read_room;
+
+  // Splice
+  logic sw_pending_r;
+  logic splice_load;
+  logic splice_take;
+  logic [COUNT_W-1:0] splice_count;
+
+  // Allocation
+  logic is_record;
+  logic fresh_avail;
+  logic pool_any;
+  logic [BANK_W-1:0] rd_bank;
+  logic fresh_clear;
+  logic [POOL_DEPTH-1:0] pool_clear;
+  logic clear_found;
+  logic [POOL_W-1:0] clear_slot;
+  logic [POOL_W-1:0] any_slot;
+  logic use_pool;
+  logic [POOL_W-1:0] use_slot;
+  logic alloc;
+  logic drop;
+  logic [ENTRY_W-1:0] alloc_entry;
+  logic [BANK_W-1:0] wr_bank;
+  logic [BANK_ROW_W-1:0] wr_row;
+  logic [BANK_ROW_W-1:0] rd_row;
+  logic rd_grant;
+
+  // Registered outputs
+  logic op_valid_r;
+  bucket_op_t op_r;
+  logic [COUNT_W-1:0] free_count_r;
+  logic [COUNT_W-1:0] free_count_nxt;
+  logic [BANK_W-1:0] rd_bank_r;
+
+  // Bank ports
+  logic [NUM_BANKS-1:0] bank_write;
+  logic [NUM_BANKS-1:0] bank_read;
+  logic [NUM_BANKS-1:0] bank_en;
+  logic [NUM_BANKS-1:0] bank_we;
+  logic [BANK_ROW_W-1:0] bank_addr[NUM_BANKS];
+  logic [BANK_DATA_W-1:0] bank_wdata;
+  logic [BANK_DATA_W-1:0] bank_rdata[NUM_BANKS];
+
+  // Count pool entries
+  always_comb begin
+    pool_count = '0;
+    for (int i = 0; i < POOL_DEPTH; i++) begin
+      pool_count = pool_count + POOL_COUNT_W'(pool_valid_r[i]);
+    end
+  end
+
+  // Decide the list pop
+  // A response waits while a splice write is pending, so the list cannot
+  // empty under a raised o_sw_valid.
+  assign resp_take = resp_valid_r && !sw_pending_r;
+  assign resp_good = resp_take && !resp_double_r;
+  assign cut = resp_take && resp_double_r;
+  assign take_single = !empty_r && (count_r == ONE_ENTRY) && (pool_count != POOL_FULL) &&
+      !sw_pending_r;
+  assign drained = empty_r || take_single || cut;
+  assign pool_add = take_single || resp_take;
+
+  // Pick free pool slot
+  always_comb begin
+    add_slot = '0;
+    for (int i = POOL_DEPTH - 1; i >= 0; i--) begin
+      if (!pool_valid_r[i]) begin
+        add_slot = POOL_W'(i);
+      end
+    end
+  end
+
+  // Issue prefetch read
+  // The read needs a list of two or more after this cycle's pop, so it never
+  // reads the tail that a splice may write in the same cycle.
+  assign read_room = (pool_count + POOL_COUNT_W'(resp_valid_r)) < POOL_FULL;
+  assign o_pf_valid = !read_wait_r && read_room && !empty_r &&
+      (resp_valid_r ? (resp_good && (count_r > TWO_ENTRIES)) : (count_r >= TWO_ENTRIES));
+  assign o_pf_entry = resp_valid_r ? resp_next_r : head_r;
+
+  // Handle splice request
+  assign o_spl_ready = drained || i_sw_ready;
+  assign o_sw_valid = i_spl_valid && !drained;
+  assign o_sw_entry = tail_r;
+  assign o_sw_next = i_spl_list.head;
+  assign splice_load = i_spl_valid && drained;
+  assign splice_take = i_spl_valid && !drained && i_sw_ready;
+  assign splice_count = (splice_load || splice_take) ? i_spl_list.count : '0;
+
+  // Update free list
+  always_comb begin
+    count_kept = count_r;
+    if (drained) begin
+      count_kept = '0;
+    end else if (resp_good) begin
+      count_kept = count_r - ONE_ENTRY;
+    end
+    count_nxt = count_kept + splice_count;
+
+    head_nxt  = head_r;
+    tail_nxt  = tail_r;
+    if (splice_load) begin
+      head_nxt = i_spl_list.head;
+    end else if (resp_good) begin
+      head_nxt = resp_next_r;
+    end
+    if (splice_load || splice_take) begin
+      tail_nxt = i_spl_list.tail;
+    end
+
+    empty_nxt = drained && !i_spl_valid;
+  end
+
+  // Track read response
+  assign resp_valid_nxt = read_wait_r || (resp_valid_r && !resp_take);
+
+  // Select entry for a record
+  assign is_record = i_stream_valid && !i_stream_item.is_close;
+  assign fresh_avail = (fresh_r != ALL_ENTRIES);
+  assign pool_any = |pool_valid_r;
+  assign rd_bank = i_rd_entry[BANK_W-1:0];
+  assign rd_row = i_rd_entry[ENTRY_W-1:BANK_W];
+  assign fresh_clear = !i_rd_valid || (fresh_r[BANK_W-1:0] != rd_bank);
+
+  always_comb begin
+    for (int i = 0; i < POOL_DEPTH; i++) begin
+      pool_clear[i] = pool_valid_r[i] && (!i_rd_valid || (pool_entry_r[i][BANK_W-1:0] != rd_bank));
+    end
+  end
+
+  always_comb begin
+    clear_slot = '0;
+    any_slot   = '0;
+    for (int i = POOL_DEPTH - 1; i >= 0; i--) begin
+      if (pool_clear[i]) begin
+        clear_slot = POOL_W'(i);
+      end
+      if (pool_valid_r[i]) begin
+        any_slot = POOL_W'(i);
+      end
+    end
+  end
+
+  // Pick write entry
+  // A fresh entry on the walk's read bank yields to a pool entry on another
+  // bank, so the read is refused only when no such entry exists.
+  assign clear_found = |pool_clear;
+  assign use_pool = !(fresh_avail && fresh_clear) && (clear_found || !fresh_avail);
+  assign use_slot = clear_found ? clear_slot : any_slot;
+  assign alloc_entry = use_pool ? pool_entry_r[use_slot] : fresh_r[ENTRY_W-1:0];
+  assign alloc = is_record && (fresh_avail || pool_any);
+  assign drop = is_record && !fresh_avail && !pool_any && empty_r && !i_spl_valid;
+  assign o_stream_ready = i_stream_item.is_close || fresh_avail || pool_any ||
+      (empty_r && !i_spl_valid);
+  assign o_drop = drop;
+
+  // Update fresh pointer and pool
+  assign fresh_nxt = (alloc && !use_pool) ? fresh_r + ONE_ENTRY : fresh_r;
+
+  always_comb begin
+    pool_valid_nxt = pool_valid_r;
+    if (alloc && use_pool) begin
+      pool_valid_nxt[use_slot] = 1'b0;
+    end
+    if (pool_add) begin
+      pool_valid_nxt[add_slot] = 1'b1;
+    end
+  end
+
+  // Grant walk read on a free bank
+  assign wr_bank = alloc_entry[BANK_W-1:0];
+  assign wr_row = alloc_entry[ENTRY_W-1:BANK_W];
+  assign rd_grant = i_rd_valid && !(alloc && (wr_bank == rd_bank));
+  assign o_rd_grant = rd_grant;
+
+  // Account free entries
+  always_comb begin
+    free_count_nxt = free_count_r + splice_count;
+    if (alloc) begin
+      free_count_nxt = free_count_nxt - ONE_ENTRY;
+    end
+    if (cut) begin
+      free_count_nxt = free_count_nxt - o_leak;
+    end
+  end
+
+  assign o_leak = cut ? count_r - ONE_ENTRY : '0;
+  assign o_flist_error = cut;
+
+  // Control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r      <= '0;
+      pool_valid_r <= '0;
+      empty_r      <= 1'b1;
+      count_r      <= '0;
+      read_wait_r  <= 1'b0;
+      resp_valid_r <= 1'b0;
+      sw_pending_r <= 1'b0;
+      op_valid_r   <= 1'b0;
+      free_count_r <= ALL_ENTRIES;
+      rd_bank_r    <= '0;
+    end else begin
+      fresh_r      <= fresh_nxt;
+      pool_valid_r <= pool_valid_nxt;
+      empty_r      <= empty_nxt;
+      count_r      <= count_nxt;
+      read_wait_r  <= o_pf_valid && i_pf_grant;
+      resp_valid_r <= resp_valid_nxt;
+      sw_pending_r <= o_sw_valid && !i_sw_ready;
+      op_valid_r   <= i_stream_valid && (i_stream_item.is_close || alloc);
+      free_count_r <= free_count_nxt;
+      if (rd_grant) begin
+        rd_bank_r <= rd_bank;
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+    tail_r <= tail_nxt;
+    if (read_wait_r) begin
+      resp_next_r   <= i_lnk_next;
+      resp_double_r <= i_lnk_double;
+    end
+    if (pool_add) begin
+      pool_entry_r[add_slot] <= head_r;
+    end
+    op_r.is_decide <= i_stream_item.is_close;
+    op_r.seq       <= i_stream_item.seq;
+    op_r.entry     <= i_stream_item.is_close ? '0 : alloc_entry;
+  end
+
+  assign o_op_valid = op_valid_r;
+  assign o_op = op_r;
+  assign o_free_count = free_count_r;
+
+  // Hit buffer banks
+  assign bank_wdata = BANK_DATA_W'(i_stream_item.rec);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign bank_write[b] = alloc && (wr_bank == BANK_W'(b));
+    assign bank_read[b] = rd_grant && (rd_bank == BANK_W'(b));
+    assign bank_en[b] = bank_write[b] || bank_read[b];
+    assign bank_we[b] = bank_write[b];
+    assign bank_addr[b] = bank_write[b] ? wr_row : rd_row;
+
+    tgr_ram_1rw #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(BANK_DATA_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr[b]),
+        .i_wdata(bank_wdata),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  assign o_rd_data = rec_t'(bank_rdata[rd_bank_r][REC_W-1:0]);
+
+  // Assertions
+`ifndef SYNTHESIS
+  int unsigned out_count;
+  int unsigned leaked_total;
+  int unsigned fresh_left;
+
+  // Count entries handed out and lost
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_count    <= 0;
+      leaked_total <= 0;
+    end else begin
+      out_count    <= out_count + 32'(alloc) - 32'(splice_count);
+      leaked_total <= leaked_total + 32'(o_leak);
+    end
+  end
+
+  assign fresh_left = GROUP_ENTRIES - int'(fresh_r);
+
+  a_conservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fresh_left + int'(pool_count) + int'(count_r) + out_count + leaked_total == GROUP_ENTRIES)
+  else $error("tgr_alloc_group: entries not conserved");
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(free_count_r) == fresh_left + int'(pool_count) + int'(count_r))
+  else $error("tgr_alloc_group: free count disagrees with the pool");
+
+  for (genvar i = 0; i < POOL_DEPTH; i++) begin : g_pool_check
+    for (genvar j = i + 1; j < POOL_DEPTH; j++) begin : g_pair
+      a_pool_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(pool_valid_r[i] && pool_valid_r[j] && (pool_entry_r[i] == pool_entry_r[j])))
+      else $error("tgr_alloc_group: entry twice in the pool");
+    end
+  end
+
+  a_pool_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pool_add && (pool_count == POOL_FULL)))
+  else $error("tgr_alloc_group: pool overflow");
+
+  a_pool_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(pool_count) + int'(read_wait_r) + int'(resp_valid_r) <= POOL_DEPTH)
+  else $error("tgr_alloc_group: pool reservation exceeded");
+
+  a_empty_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r == (count_r == '0))
+  else $error("tgr_alloc_group: empty flag disagrees with count");
+
+  a_single_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == ONE_ENTRY) |-> (head_r == tail_r))
+  else $error("tgr_alloc_group: one-entry list with head and tail apart");
+
+  a_read_not_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_valid |-> !empty_r && (o_pf_entry != tail_r))
+  else $error("tgr_alloc_group: link read of the free-list tail");
+
+  a_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_pf_valid && o_sw_valid && (o_pf_entry == o_sw_entry)))
+  else $error("tgr_alloc_group: link read and splice write of one entry");
+
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_wait_r && resp_valid_r))
+  else $error("tgr_alloc_group: two prefetch reads in flight");
+
+  a_idle_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r |-> !read_wait_r && !resp_valid_r)
+  else $error("tgr_alloc_group: prefetch read of an empty list");
+
+  a_sw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sw_valid && !i_sw_ready |=> o_sw_valid && $stable(
+      o_sw_entry
+  ) && $stable(
+      o_sw_next
+  ))
+  else $error("tgr_alloc_group: splice write changed before it was taken");
+
+  a_splice_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spl_valid |-> (i_spl_list.count != '0))
+  else $error("tgr_alloc_group: splice of an empty list");
+
+  a_splice_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spl_valid && !o_spl_ready |=> i_spl_valid && $stable(
+      i_spl_list
+  ))
+  else $error("tgr_alloc_group: splice request changed before it was taken");
+
+  a_stream_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stream_valid && !o_stream_ready |=> i_stream_valid && $stable(
+      i_stream_item
+  ))
+  else $error("tgr_alloc_group: stream head changed before it was taken");
+
+  a_drop_only_dry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop |-> !fresh_avail && !pool_any && empty_r && !read_wait_r && !resp_valid_r)
+  else $error("tgr_alloc_group: record dropped with entries available");
+
+  a_bank_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_write & bank_read) == '0)
+  else $error("tgr_alloc_group: write and read on one bank");
+
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_grant |-> i_rd_valid)
+  else $error("tgr_alloc_group: read granted without a request");
+`endif
+
+endmodule
