@@ -424,7 +424,13 @@ COUNTER_CLEAR and an increment in one      counter reads 0 after the cycle
 cycle
 READBACK write while the core is in reset  accepted; the frame is sent after
                                            the core reset ends
-CAL while a calibration trigger is armed   ignored
+CAL while a calibration trigger is armed,  ignored
+including on the strobe where it fires
+BCR during the old-schedule strobes of an  the close age stays the smaller of
+earlier BCR                                the running one and that of the
+                                           values active before the new BCR,
+                                           for the longer of the remaining
+                                           strobes and ``W_old - 1``
 BCR while already synchronized             BCID zeroed, configuration
                                            activated, no resynchronization
 =========================================  ===================================

@@ -60,7 +60,8 @@ Crossing state (tgr_trig to tgr_ingress)
 
 Close (tgr_trig to tgr_ingress and tgr_expire)
    ``tgr_trig`` offers ``o_close_valid`` with ``o_close_seq``,
-   ``o_close_refs`` (queued served triggers that cover the crossing, 0 to 4)
+   ``o_close_refs`` (queued served triggers that cover the crossing, 0 to 5,
+   since a TRIG and a calibration trigger on one strobe add two)
    and ``o_close_row`` (held-ring row, meaningful when refs is not zero).
    ``i_close_ready`` is ``tgr_ingress.o_close_ready & tgr_expire.o_close_ready``
    and the top drives ``i_close_take = o_close_valid & i_close_ready`` into

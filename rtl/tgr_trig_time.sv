@@ -69,6 +69,10 @@ module tgr_trig_time
   logic [ AGE_W-1:0] close_active;
   logic [ AGE_W-1:0] close_programmed;
   logic [ AGE_W-1:0] close_use;
+  logic              hold_running;
+  logic [ AGE_W-1:0] hold_min;
+  logic [ WIN_W-1:0] hold_left_old;
+  logic [ WIN_W-1:0] hold_left_new;
   logic [ AGE_W-1:0] span_step;
   logic [   AGE_W:0] dropped_age;
 
@@ -106,15 +110,26 @@ module tgr_trig_time
   assign close_active     = AGE_W'(o_latency) + AGE_W'(o_window) - AGE_ONE;
   assign close_programmed = AGE_W'(i_cfg_latency) + AGE_W'(i_cfg_window) - AGE_ONE;
 
+  // A BCR inside a running hold keeps the smaller close age for the longer
+  // of the two holds, so that triggers taken before either BCR still see
+  // their whole window closed.
+  assign hold_running = hold_left_r != '0;
+  assign hold_min = (hold_running && hold_close_r < close_active) ? hold_close_r : close_active;
+  assign hold_left_old = hold_running ? hold_left_r - 1'b1 : '0;
+  assign hold_left_new = (o_window > WIN_ONE) ? o_window - WIN_TWO : '0;
+
   always_comb begin
     close_use      = close_active;
     hold_close_nxt = hold_close_r;
     hold_left_nxt  = hold_left_r;
     if (bcr_strobe) begin
       if (o_window > WIN_ONE) begin
-        close_use      = close_active;
-        hold_close_nxt = close_active;
-        hold_left_nxt  = o_window - WIN_TWO;
+        close_use      = hold_min;
+        hold_close_nxt = hold_min;
+        hold_left_nxt  = (hold_left_old > hold_left_new) ? hold_left_old : hold_left_new;
+      end else if (hold_running) begin
+        close_use     = hold_close_r;
+        hold_left_nxt = hold_left_old;
       end else begin
         close_use     = close_programmed;
         hold_left_nxt = '0;

@@ -306,9 +306,14 @@ module tb_trig;
       end
       m_bcr.push_back(t_abs);
       if (m_win >= 2) begin
-        m_old_close = m_lat + m_win - 1;
-        m_old_until = t_abs + m_win - 2;
-      end else begin
+        if (t_abs <= m_old_until) begin
+          if (m_lat + m_win - 1 < m_old_close) m_old_close = m_lat + m_win - 1;
+          if (t_abs + m_win - 2 > m_old_until) m_old_until = t_abs + m_win - 2;
+        end else begin
+          m_old_close = m_lat + m_win - 1;
+          m_old_until = t_abs + m_win - 2;
+        end
+      end else if (t_abs > m_old_until) begin
         m_old_until = t_abs - 1;
       end
       m_lat = cfg_lat;
