@@ -330,8 +330,9 @@ Address  Name            Type  Reset        Meaning
 =======  ==============  ====  ===========  ==================================
 0x000    ID              RO    0x54475231   identification
 0x004    STATUS          RO    0            ``[0]`` SYNCED, ``[1]`` FLIST_ERR
-                                            (a free list was cut since the
-                                            last core reset), ``[2]`` PRBS
+                                            (a free list was cut; cleared by
+                                            COUNTER_CLEAR and by
+                                            ``i_presetn``), ``[2]`` PRBS
 0x008    LATENCY         RW    500          16 to 500
 0x00C    WINDOW          RW    4            1 to 4
 0x010    CAL_DELAY       RW    100          1 to 511
@@ -361,13 +362,17 @@ Address  Name            Type  Reset        Meaning
 Counters are 32 bits and saturate. A COUNTER_CLEAR write wins over
 increments in the same cycle.
 
+Unaligned addresses count as unmapped, ``i_pprot`` is ignored, and
+``o_prdata`` is 0 outside a read access phase.
+
 A READBACK write whose data is a mapped readable address queues a readback
 frame with that address and the register's value in the cycle of the write.
 The queue holds four frames. A READBACK write with an unmapped or write-only
 address, or while the queue is full, answers ``o_pslverr`` and queues
 nothing. With ``LANE_CTRL.MONITOR`` set, a monitor frame is queued every
 MON_PERIOD blocks taken, cycling through the counters from LOST_HITS to
-SCRUBBED, when the queue has room.
+SCRUBBED. A monitor frame that finds the queue full is skipped and the next
+one moves on to the following counter.
 
 The programmed configuration (LATENCY, WINDOW, CAL_DELAY, CAL_TAG, LANE_CTRL,
 MON_PERIOD) and the active LATENCY and WINDOW are each held in three copies
