@@ -1,0 +1,134 @@
+Mutant testing
+==============
+
+Mutant testing checks that the unit tests notice a wrong line of RTL. Each
+mutant is a deliberate test bug: one line of a unit is changed in a private
+copy of the tree, the unit's test is run on that copy, and the test is
+expected to fail. The product RTL is never changed, and no switch in the RTL
+selects a mutant.
+
+The mutants are kept in ``dv/mutants/mutants.tsv``. The table is drawn once
+by ``dv/mutants/draw.py`` and committed before any run. A row is removed only
+if its mutant does not build or its line no longer exists, and a later draw
+only adds rows for units that have none yet.
+
+Drawing the table
+-----------------
+
+``draw.py`` reads every ``rtl/tgr_*.sv`` file except ``tgr_pkg.sv`` and
+``tgr_top.sv``. The primitives in ``rtl/prim`` are excluded. A file belongs to
+the unit named by the first word after ``tgr_`` (``tgr_walk_engine.sv``
+belongs to ``walk``).
+
+A line is a candidate when it is a statement inside an ``always`` block or an
+``assign`` and at least one operator below applies to it. Comments,
+declarations, port lists, instances, ``for`` headers, ``case`` headers,
+``begin``/``end`` lines, lines that call system functions and everything
+inside the ``ifndef SYNTHESIS`` assertion section are skipped. A candidate is
+a control line when it holds a condition (``if``, a case item, ``?:``, ``&&``,
+``||``, ``==``, ``!=``, ``<``, ``>``) or names a valid, ready or state signal.
+Every other candidate is a datapath line.
+
+Half of the mutants are drawn from the control lines and half from the
+datapath lines. Each half is shared among the units in proportion to their
+candidate lines, with at least one line for every unit. The lines of a unit
+are picked with ``shuf --random-source=<(yes SEED) -n COUNT``, so the same
+RTL and seed always give the same table.
+
+Each drawn line gets the first operator of the list that applies to it. The
+search starts at the operator whose position equals the row number (modulo
+the length of the list), so that the mix of operators varies along the table.
+
+=============  ===================================================
+Operator       Change
+=============  ===================================================
+eq_ne          ``==`` and ``!=`` are swapped
+and_or         ``&&`` and ``||`` are swapped
+lt_le          ``<`` and ``<=`` (comparison) are swapped
+gt_ge          ``>`` and ``>=`` are swapped
+add_sub        binary ``+`` and ``-`` are swapped (not in an index)
+inc_zero       an added or subtracted ``1`` becomes ``0``
+invert         an ``if`` condition or a one-bit right-hand side is
+               wrapped in ``!(...)``
+const          ``1'b0`` and ``1'b1`` are swapped
+drop_term      one operand of ``&&``, ``||``, ``&`` or ``|`` is removed
+swap_arms      the two arms of ``?:`` are swapped
+fill           ``'0`` and ``'1`` are swapped
+=============  ===================================================
+
+Only the first match on the line is changed. You can draw the table with the
+following command, which refuses to overwrite an existing table::
+
+    python3 dv/mutants/draw.py --seed 1 --count 30
+
+To add units that were not ready at the first draw, give ``--append`` and
+``--units "NAME ..."``. Units that already have rows are never drawn again.
+
+Reading the table
+-----------------
+
+Lines starting with ``#`` are comments. The other lines are tab-separated.
+
+=========  ===============================================================
+Column     Contents
+=========  ===============================================================
+id         mutant name, also the name of its copy under ``build/mutants``
+unit       unit that owns the file
+file       RTL file, relative to the repository
+line       line number at the time of the draw
+kind       ``control`` or ``datapath``
+operator   operator from the list above
+old        the original line, stripped of its indentation
+new        the mutated line, stripped of its indentation
+test       test of ``dv/tests.list`` that is expected to kill the mutant
+status     blank, ``waived: REASON`` or ``equivalent: REASON``
+=========  ===============================================================
+
+The ``test`` column defaults to the unit's own test. A unit without a test of
+its own name gets the first test whose file list contains the file (the
+``evb`` rows use ``walk``). The column can be edited by hand.
+
+A mutant that survives must get a new test, or it must be shown equivalent
+with ``eqy`` or ``mcy`` and marked ``equivalent:`` with the name of the proof.
+At most two rows can be marked ``waived:``, and each must give its reason.
+
+Running the mutants
+-------------------
+
+``make mutants`` runs ``dv/mutants/run.sh``, which takes the options
+``--units "NAME ..."`` and ``--jobs N`` (half the processors by default). For
+every selected row, the runner copies ``rtl/``, ``dv/`` and the ``Makefile``
+into ``build/mutants/ID/``, replaces the recorded old line with the new one
+(the match nearest to the recorded line number is used), and runs
+``python3 dv/run_tests.py TEST`` inside the copy. A test that is not yet in
+``dv/tests.list`` is taken from the ``dv/unit/tests_*.list`` files. The
+output of each run is kept in ``build/mutants/ID/mutant.log``.
+
+Every run ends in exactly one of these outcomes:
+
+==========  ===============================================  ==========
+Outcome     Meaning                                          Counted as
+==========  ===============================================  ==========
+killed      a check, an assertion or the testbench cycle     passed
+            watchdog failed the test
+survived    the test passed                                  failed,
+                                                             unless the
+                                                             row is
+                                                             marked
+not built   Verilator could not build the copy               failed
+timed out   the wall-clock limit ran out (1800 s per         failed
+            mutant, or the test's own limit)
+line gone   the old line is not in the file                  failed
+==========  ===============================================  ==========
+
+A build error or a wall-clock time-out is never counted as a kill. The
+runner prints one line per mutant, then a line with the count of each
+outcome, and finally ``N passed, N failed``. It exits with a non-zero status
+when any row fails or when more than two rows are waived.
+
+Results
+-------
+
+No run of the committed table is recorded yet. The results of the first run
+of ``make mutants`` are entered here, one row per unit, with the killed,
+survived, marked and not-built counts.

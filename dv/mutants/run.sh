@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Mutant runner
+
+set -u
+cd "$(dirname "$0")/../.."
+
+jobs=$(($(nproc) / 2))
+units=""
+table=dv/mutants/mutants.tsv
+
+# Read the options
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --units) units=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --table) table=$2; shift 2 ;;
+    *) echo "mutants: unknown option $1"; echo "0 passed, 1 failed"; exit 2 ;;
+  esac
+done
+[ "$jobs" -ge 1 ] || jobs=1
+
+# Check the table and the simulator
+if [ ! -f "$table" ]; then
+  echo "mutants: $table is missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if ! command -v verilator > /dev/null; then
+  echo "mutants: verilator is not on PATH"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+mkdir -p build/mutants
+echo "mutants: table $table, units '${units:-all}', $jobs jobs"
+exec python3 dv/mutants/apply.py --table "$table" --units "$units" --jobs "$jobs"
