@@ -387,7 +387,7 @@ Directory     tgr_bucket  512 x 37 + 512 valid      ``tgr_ram_1r1w``,
 Held ring     tgr_expire  128 x 38                  ``tgr_ram_1r1w``,
                                                     fakeregfile_128x64
 Free pool     tgr_alloc   head, tail, count, empty, flops
-                          fresh pointer, 4-entry
+                          fresh pointer, 8-entry
                           pool
 Trigger       tgr_trig    32 served + 64 descriptors  flops
 queues

@@ -63,12 +63,11 @@ module tgr_alloc_group
 
   // Prefetch read
   logic read_wait_r;
-  logic resp_valid_r;
-  logic resp_valid_nxt;
-  logic [ENTRY_W-1:0] resp_next_r;
-  logic resp_double_r;
-  logic resp_take;
+  logic read_wait_nxt;
+  logic cut_wait_r;
+  logic cut_wait_nxt;
   logic resp_good;
+  logic resp_bad;
   logic cut;
   logic take_single;
   logic drained;
@@ -127,15 +126,17 @@ module tgr_alloc_group
   end
 
   // Decide the list pop
-  // A response waits while a splice write is pending, so the list cannot
-  // empty under a raised o_sw_valid.
-  assign resp_take = resp_valid_r && !sw_pending_r;
-  assign resp_good = resp_take && !resp_double_r;
-  assign cut = resp_take && resp_double_r;
+  // A good response is taken as it arrives because it never empties the list.
+  // A cut waits while a splice write is pending, so the list cannot empty
+  // under a raised o_sw_valid.
+  assign resp_good = read_wait_r && !i_lnk_double;
+  assign resp_bad = read_wait_r && i_lnk_double;
+  assign cut = (resp_bad || cut_wait_r) && !sw_pending_r;
+  assign cut_wait_nxt = (resp_bad || cut_wait_r) && sw_pending_r;
   assign take_single = !empty_r && (count_r == ONE_ENTRY) && (pool_count != POOL_FULL) &&
       !sw_pending_r;
   assign drained = empty_r || take_single || cut;
-  assign pool_add = take_single || resp_take;
+  assign pool_add = take_single || resp_good || cut;
 
   // Pick free pool slot
   always_comb begin
@@ -149,11 +150,14 @@ module tgr_alloc_group
 
   // Issue prefetch read
   // The read needs a list of two or more after this cycle's pop, so it never
-  // reads the tail that a splice may write in the same cycle.
-  assign read_room = (pool_count + POOL_COUNT_W'(resp_valid_r)) < POOL_FULL;
-  assign o_pf_valid = !read_wait_r && read_room && !empty_r &&
-      (resp_valid_r ? (resp_good && (count_r > TWO_ENTRIES)) : (count_r >= TWO_ENTRIES));
-  assign o_pf_entry = resp_valid_r ? resp_next_r : head_r;
+  // reads the tail that a splice may write in the same cycle. The next read
+  // follows the response pointer without waiting for its check, and a read
+  // issued from an uncorrectable pointer is squashed below.
+  assign read_room = (pool_count + POOL_COUNT_W'(read_wait_r)) < POOL_FULL;
+  assign o_pf_valid = read_room && !empty_r && !cut_wait_r &&
+      (read_wait_r ? (count_r > TWO_ENTRIES) : (count_r >= TWO_ENTRIES));
+  assign o_pf_entry = read_wait_r ? i_lnk_next : head_r;
+  assign read_wait_nxt = o_pf_valid && i_pf_grant && !resp_bad;
 
   // Handle splice request
   assign o_spl_ready = drained || i_sw_ready;
@@ -179,7 +183,7 @@ module tgr_alloc_group
     if (splice_load) begin
       head_nxt = i_spl_list.head;
     end else if (resp_good) begin
-      head_nxt = resp_next_r;
+      head_nxt = i_lnk_next;
     end
     if (splice_load || splice_take) begin
       tail_nxt = i_spl_list.tail;
@@ -187,9 +191,6 @@ module tgr_alloc_group
 
     empty_nxt = drained && !i_spl_valid;
   end
-
-  // Track read response
-  assign resp_valid_nxt = read_wait_r || (resp_valid_r && !resp_take);
 
   // Select entry for a record
   assign is_record = i_stream_valid && !i_stream_item.is_close;
@@ -245,9 +246,11 @@ module tgr_alloc_group
   end
 
   // Grant walk read on a free bank
+  // The grant is taken from the bank flags rather than from the chosen entry,
+  // which keeps the pool mux out of the path back to the walk.
   assign wr_bank = alloc_entry[BANK_W-1:0];
   assign wr_row = alloc_entry[ENTRY_W-1:BANK_W];
-  assign rd_grant = i_rd_valid && !(alloc && (wr_bank == rd_bank));
+  assign rd_grant = i_rd_valid && !(alloc && !clear_found && !(fresh_avail && fresh_clear));
   assign o_rd_grant = rd_grant;
 
   // Account free entries
@@ -272,7 +275,7 @@ module tgr_alloc_group
       empty_r      <= 1'b1;
       count_r      <= '0;
       read_wait_r  <= 1'b0;
-      resp_valid_r <= 1'b0;
+      cut_wait_r   <= 1'b0;
       sw_pending_r <= 1'b0;
       op_valid_r   <= 1'b0;
       free_count_r <= ALL_ENTRIES;
@@ -282,8 +285,8 @@ module tgr_alloc_group
       pool_valid_r <= pool_valid_nxt;
       empty_r      <= empty_nxt;
       count_r      <= count_nxt;
-      read_wait_r  <= o_pf_valid && i_pf_grant;
-      resp_valid_r <= resp_valid_nxt;
+      read_wait_r  <= read_wait_nxt;
+      cut_wait_r   <= cut_wait_nxt;
       sw_pending_r <= o_sw_valid && !i_sw_ready;
       op_valid_r   <= i_stream_valid && (i_stream_item.is_close || alloc);
       free_count_r <= free_count_nxt;
@@ -297,10 +300,6 @@ module tgr_alloc_group
   always_ff @(posedge i_clk) begin
     head_r <= head_nxt;
     tail_r <= tail_nxt;
-    if (read_wait_r) begin
-      resp_next_r   <= i_lnk_next;
-      resp_double_r <= i_lnk_double;
-    end
     if (pool_add) begin
       pool_entry_r[add_slot] <= head_r;
     end
@@ -382,7 +381,7 @@ module tgr_alloc_group
 
   a_pool_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(pool_count) + int'(read_wait_r) + int'(resp_valid_r) <= POOL_DEPTH)
+      int'(pool_count) + int'(read_wait_r) + int'(cut_wait_r) <= POOL_DEPTH)
   else $error("tgr_alloc_group: pool reservation exceeded");
 
   a_empty_count :
@@ -393,21 +392,34 @@ module tgr_alloc_group
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == ONE_ENTRY) |-> (head_r == tail_r))
   else $error("tgr_alloc_group: one-entry list with head and tail apart");
 
+  // Check only reads that are not squashed
   a_read_not_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_valid |-> !empty_r && (o_pf_entry != tail_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pf_valid && !resp_bad |-> !empty_r && (o_pf_entry != tail_r))
   else $error("tgr_alloc_group: link read of the free-list tail");
 
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_pf_valid && o_sw_valid && (o_pf_entry == o_sw_entry)))
+      !(o_pf_valid && !resp_bad && o_sw_valid && (o_pf_entry == o_sw_entry)))
   else $error("tgr_alloc_group: link read and splice write of one entry");
 
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_wait_r && resp_valid_r))
-  else $error("tgr_alloc_group: two prefetch reads in flight");
+  a_read_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pf_valid && i_pf_grant && !resp_bad |=> read_wait_r && (head_r == $past(
+      o_pf_entry
+  )))
+  else $error("tgr_alloc_group: prefetch response not for the list head");
+
+  a_cut_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_wait_r && cut_wait_r))
+  else $error("tgr_alloc_group: prefetch read while a cut waits");
+
+  a_cut_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_wait_r |-> (count_r >= TWO_ENTRIES))
+  else $error("tgr_alloc_group: waiting cut without a list");
 
   a_idle_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r |-> !read_wait_r && !resp_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r |-> !read_wait_r && !cut_wait_r)
   else $error("tgr_alloc_group: prefetch read of an empty list");
 
   a_sw_stable :
@@ -439,16 +451,31 @@ module tgr_alloc_group
 
   a_drop_only_dry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drop |-> !fresh_avail && !pool_any && empty_r && !read_wait_r && !resp_valid_r)
+      o_drop |-> !fresh_avail && !pool_any && empty_r && !read_wait_r && !cut_wait_r)
   else $error("tgr_alloc_group: record dropped with entries available");
 
   a_bank_conflict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_write & bank_read) == '0)
   else $error("tgr_alloc_group: write and read on one bank");
 
+  a_refuse_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid && !rd_grant |-> alloc && (wr_bank == rd_bank))
+  else $error("tgr_alloc_group: read refused without a bank conflict");
+
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_grant |-> i_rd_valid)
   else $error("tgr_alloc_group: read granted without a request");
+
+  c_cut_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_wait_r);
+
+  c_squash :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_valid && i_pf_grant && resp_bad);
+
+  c_read_each_cycle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_wait_r && resp_good && o_pf_valid && i_pf_grant);
 `endif
 
 endmodule

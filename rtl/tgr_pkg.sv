@@ -62,7 +62,7 @@ package tgr_pkg;
   // Queues between units
   localparam int STREAM_DEPTH = 4;
   localparam int CLOSE_DEPTH = 8;
-  localparam int POOL_DEPTH = 4;
+  localparam int POOL_DEPTH = 8;
 
   // Link word, extended Hamming code of one entry index
   function automatic int secded_check_bits(int data_bits);

@@ -148,6 +148,9 @@ module tb_alloc;
   int reads_denied[G];
   int reads_granted[G];
   int cuts[G];
+  int squashed[G];
+  bit rate_on;
+  int rate_waits[G];
   bit watch_valid[G];
   int watch_entry[G];
   bit watch_seen[G];
@@ -425,8 +428,10 @@ module tb_alloc;
       rd_due[g] = 1'b0;
     end
 
-    // Take a prefetch link read
-    if (pf_valid[g] && pf_grant[g]) begin
+    // Ignore a read issued from an uncorrectable pointer
+    if (pf_valid[g] && pf_grant[g] && lnk_double[g]) begin
+      squashed[g]++;
+    end else if (pf_valid[g] && pf_grant[g]) begin
       entry = int'(pf_entry[g]);
       if ((flist[g].size() < 2) || (flist[g][0] != entry)) begin
         report(g, $sformatf(
@@ -528,6 +533,12 @@ module tb_alloc;
       report(g, "read refused in a cycle without a write");
     end
     stream_done[g] = stream_taken;
+
+    // Count records that wait while the free list holds entries
+    if (rate_on && stream_valid[g] && !stream_taken && !stream_item[g].is_close &&
+        ((pool_count[g] != 0) || (flist[g].size() != 0))) begin
+      rate_waits[g]++;
+    end
 
     // Watch for a stuck record
     if (stream_valid[g] && !stream_taken && !stream_item[g].is_close &&
@@ -662,6 +673,7 @@ module tb_alloc;
 
   int seed;
   int expected_sweep;
+  int watch_index;
   bit waiting;
 
   initial begin
@@ -670,6 +682,7 @@ module tb_alloc;
     errors = 0;
     cycle = 0;
     sweep_on = 1'b0;
+    rate_on = 1'b0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -691,6 +704,7 @@ module tb_alloc;
       fresh_ops[g] = 0;
       pool_ops[g] = 0;
       cuts[g] = 0;
+      squashed[g] = 0;
       reads_denied[g] = 0;
       reads_granted[g] = 0;
     end
@@ -748,7 +762,8 @@ module tb_alloc;
       watch_seen[g] = 1'b0;
       watch_entry[g] = out_list[g][$urandom%out_list[g].size()];
       state[g][watch_entry[g]] = ST_RETURNING;
-      out_list[g].delete(find_in(out_list[g], watch_entry[g]));
+      watch_index = find_in(out_list[g], watch_entry[g]);
+      out_list[g].delete(watch_index);
       ret_head[g].push_back(watch_entry[g]);
       ret_tail[g].push_back(watch_entry[g]);
       ret_count[g].push_back(1);
@@ -785,12 +800,15 @@ module tb_alloc;
     end
     finish_test("return");
 
-    // Allocate everything once more
+    // Allocate everything once more, one record a cycle with every link read granted
     $display("tb_alloc: allocate every free entry");
     returns_on = 1'b0;
     record_pct = 100;
     close_pct  = 0;
+    grant_pct  = 100;
+    rate_on    = 1'b1;
     for (int g = 0; g < G; g++) begin
+      rate_waits[g]   = 0;
       sweep_allocs[g] = 0;
       for (int e = 0; e < ENTRIES; e++) begin
         sweep_hits[g][e] = 0;
@@ -799,8 +817,15 @@ module tb_alloc;
     sweep_on = 1'b1;
     run_until_drops(20 * ENTRIES + 1000);
     run(4);
-    sweep_on = 1'b0;
+    sweep_on  = 1'b0;
+    rate_on   = 1'b0;
+    grant_pct = 70;
     for (int g = 0; g < G; g++) begin
+      $display("tb_alloc: group %0d allocated %0d free-list entries, %0d cycles waited", g,
+               sweep_allocs[g], rate_waits[g]);
+      if (rate_waits[g] != 0) begin
+        report(g, $sformatf("records waited %0d cycles with free entries", rate_waits[g]));
+      end
       expected_sweep = ENTRIES - leaked_total[g];
       if (sweep_allocs[g] != expected_sweep) begin
         report(g, $sformatf("%0d entries allocated, expected %0d", sweep_allocs[g], expected_sweep
@@ -820,6 +845,7 @@ module tb_alloc;
     for (int g = 0; g < G; g++) begin
       fresh_ops[g] = 0;
       cuts[g] = 0;
+      squashed[g] = 0;
     end
     record_pct  = 70;
     close_pct   = 10;
@@ -833,7 +859,8 @@ module tb_alloc;
       if (fresh_ops[g] != ENTRIES) begin
         report(g, $sformatf("%0d fresh entries after reset, expected %0d", fresh_ops[g], ENTRIES));
       end
-      $display("tb_alloc: group %0d cuts %0d leaked %0d", g, cuts[g], leaked_total[g]);
+      $display("tb_alloc: group %0d cuts %0d leaked %0d, %0d squashed reads", g, cuts[g],
+               leaked_total[g], squashed[g]);
     end
     finish_test("reset_random_cut");
 
