@@ -302,15 +302,18 @@ For each block the lane sends, in this order of preference:
 2. the next event word;
 3. an idle.
 
-The first block after a core reset is an idle. A service frame can be sent
-between two blocks of one event.
+The first block after a core reset is an idle. A service frame or an idle
+can be sent between two blocks of one event when the next event word is not
+ready.
 
 PRBS mode
 ~~~~~~~~~
 
 With ``LANE_CTRL.PRBS`` set, the lane sends data blocks whose payload is the
-PRBS-31 sequence (x^31 + x^28 + 1, generator all ones on entry, ``P[0]``
-first), unscrambled, and no event words or service frames. The mode changes
+PRBS-31 sequence, unscrambled, and no event words or service frames. The
+generator holds the last 31 bits, all ones on entry, and every payload bit
+is a new bit ``x[n] = x[n-31] ^ x[n-28]``, sent ``P[0]`` first. The
+scrambler does not advance during PRBS blocks. The mode changes
 only between events, so an event that has started is finished first, and
 ``STATUS.PRBS`` shows the mode in force. The first block after leaving PRBS
 mode is an idle, so that the receiver's descrambler resynchronizes before
@@ -445,8 +448,12 @@ Resets
 
 ``i_rst_n`` low empties the core: stored hits, lists, queues and walks are
 dropped, an event in progress is not finished, the lane sends nothing, and
-the instance becomes unsynchronized. Registers and counters are kept. The
-active LATENCY and WINDOW are loaded from the programmed registers.
+the instance becomes unsynchronized. The BCID and the L1ID restart at 0, and
+an armed calibration trigger is dropped. Registers, counters and queued
+service frames are kept, and the frames are sent after the reset ends. The
+active LATENCY and WINDOW are loaded from the programmed registers. A block
+that the lane had already taken from the encoder or the register file is
+lost.
 
 ``i_presetn`` low returns every register and counter to its reset value. The
 core keeps running on its active LATENCY and WINDOW until the next BCR.

@@ -1,0 +1,212 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``tgr_top`` through its ports only and checks
+every output against one transaction-level reference model written from the
+interface specification. You run each test from the same build, selected with
+``+test=NAME``. The test list is ``dv/tests_top.list``.
+
+Testbench
+---------
+
+The testbench is made of plain SystemVerilog modules and classes:
+
+==================  ==========================================================
+Component           Role
+==================  ==========================================================
+``tb_matrix``       Poisson region hits per crossing, stamped with the chip
+                    BCID, released after a uniform drain delay and offered on
+                    the column-group port of their address; calibration hits
+                    on every CAL crossing
+``tb_fast_cmd``     one strobe every 12 cycles with NOP, TRIG, BCR, ECR or CAL;
+                    random, periodic, burst and directed triggers
+``tb_apb_bfm``      APB4 master with ``write`` and ``read`` tasks
+``tb_lane_rx``      serializer model with a stall schedule, descrambler, block
+                    decoder, hit-code decoder and PRBS-31 checker
+``tb_monitor``      feeds every taken record, strobe, APB transfer and reset to
+                    the model in the order the specification resolves them
+``tb_model``        crossing state, late rule, close schedule, trigger
+                    admission, expected events and register file
+``tb_scoreboard``   matches every event in trigger order and compares hits as
+                    sets per crossing offset
+``tb_checks``       handshake and reset assertions on every port
+==================  ==========================================================
+
+The model judges each record in the cycle it is taken, with the crossing state
+after every earlier strobe. It resolves stamps through the four tracked epochs,
+closes crossings on the close schedule (including the old-schedule strobes
+after a BCR that changes LATENCY or WINDOW) and decides for each trigger
+whether it must be served, must be skipped, or may be skipped for lack of
+capacity. Capacity cannot be predicted from the ports, so the model bounds it.
+A trigger must be served when fewer than 32 earlier possibly served triggers
+have not yet reached the lane and their windows, together with its own, span
+at most 128 crossings. A trigger may be lost only when at least 32 earlier
+possibly skipped triggers are still waiting. Capacity skips and losses are
+accepted only in tests that stall the lane.
+
+At the end of every test the triggers stop, the matrix drains and the counters
+are read over APB and compared with the model's tallies. Each test prints its
+progress and ends with the line ``NAME: N passed, M failed``, where N and M
+count checks. A test also fails when the watchdog sees no event data for 40,000
+cycles while events are due and the lane is free.
+
+Settings
+--------
+
+==================  =========  ===============================================
+Plusarg             Default    Meaning
+==================  =========  ===============================================
+``+test=NAME``      smoke      test to run
+``+seed=N``         1          stimulus seed (``+verilator+seed+N`` if absent)
+``+hits=N``         12         mean region hits per crossing
+``+drain=N``        64         largest drain delay in crossings
+``+trig_spacing=N`` 40         mean crossings between random triggers
+``+stall=N``        0          percentage of cycles the lane is stalled
+``+crossings=N``    per test   length of the main traffic phase
+``+verbose``        off        print every event as it is matched
+==================  =========  ===============================================
+
+Build the testbench with ``--x-initial unique --x-assign unique`` so that
+``+verilator+rand+reset+2`` gives the random initial state that
+``random_init`` needs.
+
+Tests
+-----
+
+=================  ===========================================================
+Test               What it checks
+=================  ===========================================================
+smoke              A few records, periodic triggers, every register default,
+                   every refused write (range, read-only, unmapped, partial
+                   strobe), readback frames, a CAL ignored while armed, a TRIG
+                   on the strobe where the calibration trigger fires, a BCR.
+random             Random LATENCY and WINDOW, 12 hits per crossing, triggers
+                   every 20 crossings on average, lane stalled 20 % of the
+                   time, BCR, ECR, bursts and CAL at random.
+bcid_wrap          Four BCID wraps, BCRs at irregular intervals including two
+                   20 crossings apart, triggers in flight across every BCR.
+core_reset         Core reset alone in mid-traffic. A strobe (ECR) and
+                   records are offered in the first cycle after it and must
+                   be taken. Until the next BCR every record is late and every
+                   trigger skipped, and STATUS.SYNCED is clear. After the BCR
+                   events are exact.
+apb_reset          Register-file reset alone in mid-traffic, an APB read in
+                   the first cycle after it. Registers read their defaults,
+                   the core keeps its active LATENCY and WINDOW until the next
+                   BCR, events stay exact.
+overlap_stall      Two triggers one crossing apart share three crossings of a
+                   WINDOW 4 while the lane is stalled. Both are served and
+                   exact after release.
+latency_change     LATENCY 16 to 500 and back at BCRs with triggers in flight.
+                   Every trigger yields one event, none is lost.
+lost_triggers      70 triggers into a stalled lane. Events stay in order, the
+                   header lost counts match the L1ID gaps and TRIG_LOST, and
+                   the instance recovers.
+prbs               PRBS mode entered and left during event traffic. PRBS-31
+                   payloads check, STATUS.PRBS follows, the first block after
+                   PRBS is a control block and no event is broken.
+reset_stalled      Core reset while a header waits behind a stalled lane. The
+                   first block after the reset is an idle, decoded with the
+                   all-ones scrambler state.
+big_event_stall    One event of 600 hits then 60 empty triggers into a stalled
+                   lane. Skips are allowed, but nothing is corrupted and
+                   nothing hangs.
+link_error         Two bits flipped in the first link word of every group
+                   under a stored crossing. The event is truncated, the walk
+                   ends, UNCORRECTABLE counts and later events are exact.
+latency_target     Idle instance, WINDOW 1 to 4. Every header leaves within
+                   120 cycles of its trigger strobe. The worst value is
+                   printed.
+lane_efficiency    Triggers every 20 crossings on average, a backlog built
+                   behind a stall. At least 95 % of the blocks taken while
+                   event data waits carry event data, and no trigger is
+                   skipped for capacity.
+hit_loss_12        12 hits per crossing, LATENCY 500, WINDOW 4, triggers every
+                   40 crossings, drain 0 to 64. No record lost, no event
+                   truncated.
+hit_loss_20        As hit_loss_12 at 20 hits per crossing. Under 0.1 % of
+                   records lost, and every record missing from an event is
+                   counted in LOST_HITS and not in LATE_HITS.
+random_init        smoke from random initial state. No truncated event and no
+                   error counter above zero.
+close_edge         Records taken in the cycle of the strobe that closes their
+                   crossing are stored and sent, records taken one cycle later
+                   are late.
+late_rule          Every crossing covered by one trigger while a third of the
+                   records arrive after their crossing has closed.
+=================  ===========================================================
+
+The hit-loss tests run 20,000 crossings by default. For the full figure of the
+requirements you pass ``+crossings=200000`` and three seeds.
+
+Checks on every test
+--------------------
+
+The following checks run in every test:
+
+* each event matches its trigger in order: tag, L1ID, BCID, window, skipped
+  flag, lost count and trailer tag;
+* each served event holds exactly the stored records of its window, each once,
+  with the right offset, address, hitmap and ToT of hit pixels;
+* each skipped event has no hits and no data blocks;
+* the hit stream decodes to exactly the trailer count, fills the right number
+  of data blocks and is padded with zeros;
+* blocks are taken at most every six cycles, held while stalled, and taken
+  every six cycles while the lane is ready;
+* every block has a valid sync header and a known block type, and reserved
+  payload bits are zero;
+* ``o_cg_ready`` and ``o_lane_valid`` are low during core reset, ``o_pready``
+  is low during register-file reset, and APB transfers finish without wait
+  states;
+* every APB response and read value the model can predict matches;
+* the counters agree with the model's tallies at the end.
+
+Cover points
+------------
+
+=====================================================  ======================
+Cover point                                            Tests
+=====================================================  ======================
+Record taken in the closing strobe's cycle             close_edge
+Record taken in the cycle after the closing strobe     close_edge, late_rule
+Record late by its stamp (unresolved or unsynced)      core_reset
+Trigger skipped before synchronization                 core_reset
+Trigger skipped because its window is closed           latency_change
+Trigger skipped for capacity                           lost_triggers,
+                                                       big_event_stall
+Trigger lost with the skip queue full                  lost_triggers
+Close schedule kept for the old values after a BCR     latency_change
+Two BCRs 20 crossings apart                            bcid_wrap
+Stamp resolved in an older epoch                       bcid_wrap, random
+Calibration trigger and TRIG on one strobe             smoke
+CAL while a calibration trigger is armed               smoke
+Readback frame                                         smoke
+Every group out of entries                             not reached
+Uncorrectable link error in a walk                     link_error
+PRBS mode entered and left                             prbs
+First block after a core reset                         every test
+=====================================================  ======================
+
+Known limits
+------------
+
+The link_error test needs the hierarchical path of a link word, set with the
+``TGR_LINK_WORD`` macro in ``dv/tb/tb_paths.svh``. While the macro names its
+placeholder the test cannot inject the fault, and it fails.
+
+No test yet runs every group out of entries. hit_loss_20 lost no record over
+20,000 crossings, so the loss accounting of that test is checked only against
+zero.
+
+Each test prints the model's cover counts at its end (records stored at the
+close, records late one cycle after it, skips by cause, lost triggers,
+old-schedule closes, calibration triggers meeting a TRIG, readback frames).
+They are not yet collected into a coverage database.
+
+The first block after PRBS mode cannot be decoded, because the receiver's
+descrambler has only PRBS history. The testbench checks that it is a control
+block and decodes from the next block on.
+
+Because the specification leaves the BCID and the L1ID undefined after a core
+reset, the model does not check the BCID of a header until the first BCR, nor
+the L1ID until the first ECR. Every test sends an ECR before its first trigger.

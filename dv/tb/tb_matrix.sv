@@ -1,0 +1,118 @@
+// Pixel matrix model
+
+module tb_matrix
+  import tgr_pkg::*;
+  import tb_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_strobe,
+    input  logic [          2:0] i_cmd,
+    input  logic [   BCID_W-1:0] i_strobe_bcid,
+    input  logic [NUM_PORTS-1:0] i_ready,
+    output logic [NUM_PORTS-1:0] o_valid,
+    output rec_t                 o_record     [NUM_PORTS]
+);
+
+  typedef struct {
+    longint unsigned release_cycle;
+    rec_t rec;
+  } queued_t;
+
+  // Controls
+  bit enable = 1;
+  int cal_hits = 8;
+  int extra_hits = 0;
+  int extra_crossings = 0;
+  int fixed_drain = -1;
+
+  // Per-port queues in release order, directed records first
+  queued_t queue[NUM_PORTS][$];
+  rec_t directed[NUM_PORTS][$];
+  bit offering_directed[NUM_PORTS];
+  longint unsigned generated = 0;
+  longint unsigned taken = 0;
+
+  initial begin
+    o_valid = '0;
+    foreach (o_record[p]) o_record[p] = '0;
+  end
+
+  // Build one random record of the current crossing
+  function automatic rec_t make_record(logic [BCID_W-1:0] stamp);
+    rec_t rec;
+    rec.addr = ADDR_W'(urange(0, REGIONS - 1));
+    rec.hitmap = PIXELS'(urange(1, 255));
+    rec.tot = $urandom;
+    rec.stamp = stamp;
+    return rec;
+  endfunction
+
+  // Queue a record behind every record released no later
+  function automatic void add_record(rec_t rec, longint unsigned release_cycle);
+    int port;
+    int position;
+    queued_t item;
+    port = int'(rec.addr) / REGIONS_PER_PORT;
+    item.release_cycle = release_cycle;
+    item.rec = rec;
+    position = queue[port].size();
+    while (position > 0 && queue[port][position-1].release_cycle > release_cycle) position--;
+    queue[port].insert(position, item);
+    generated++;
+  endfunction
+
+  // Inject hits of one crossing
+  function automatic void new_crossing(logic [BCID_W-1:0] stamp, int count);
+    int delay;
+    for (int i = 0; i < count; i++) begin
+      delay = fixed_drain >= 0 ? fixed_drain : int'(urange(0, drain));
+      add_record(make_record(stamp), cycle + longint'(delay) * CROSSING_CYCLES + urange(0, 11));
+    end
+  endfunction
+
+  function automatic int backlog();
+    int total;
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) total += queue[p].size();
+    return total;
+  endfunction
+
+  // Retire taken records and start crossings
+  always @(posedge i_clk) begin
+    int count;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (o_valid[p] && i_ready[p]) begin
+        if (offering_directed[p]) void'(directed[p].pop_front());
+        else void'(queue[p].pop_front());
+        taken++;
+      end
+    end
+    if (i_strobe && enable) begin
+      count = poisson(hits_mean);
+      if (extra_crossings > 0) begin
+        count += extra_hits;
+        extra_crossings--;
+      end
+      if (i_cmd == FC_CAL) count += cal_hits;
+      new_crossing(i_strobe_bcid, count);
+    end
+  end
+
+  // Offer the head of each queue once released
+  always @(negedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offering_directed[p] = directed[p].size() > 0 && !(o_valid[p] && !offering_directed[p]);
+      if (offering_directed[p]) begin
+        o_valid[p]  <= 1'b1;
+        o_record[p] <= directed[p][0];
+      end else if (queue[p].size() > 0 && queue[p][0].release_cycle <= cycle) begin
+        o_valid[p]  <= 1'b1;
+        o_record[p] <= queue[p][0].rec;
+      end else begin
+        o_valid[p]  <= 1'b0;
+        o_record[p] <= rec_t'({$urandom, $urandom});
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,503 @@
+// Transaction-level reference model
+
+package tb_model_pkg;
+
+  import tgr_pkg::*;
+  import tb_pkg::*;
+
+  typedef enum int {
+    MUST_SERVE,
+    MUST_SKIP,
+    MAY_SKIP
+  } verdict_e;
+
+  // Expected event of one trigger
+  class tb_trigger;
+    int unsigned index;
+    logic [TAG_W-1:0] tag;
+    logic [BCID_W-1:0] bcid;
+    bit bcid_known;
+    logic [L1ID_W-1:0] l1id;
+    bit l1id_known;
+    int window;
+    longint first_seq;
+    longint last_seq;
+    verdict_e verdict;
+    bit may_lose;
+    bit received;
+    bit closed;
+    bit is_cal;
+    longint unsigned strobe_cycle;
+    longint unsigned close_cycle;
+  endclass
+
+  // Expected readback frame
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] value;
+    bit value_known;
+  } readback_t;
+
+  // Tallies since the last counter clear
+  typedef struct {
+    longint unsigned records_taken;
+    longint unsigned late_hits;
+    longint unsigned events;
+    longint unsigned skipped;
+    longint unsigned trig_lost;
+    longint unsigned truncated;
+    longint unsigned missing;
+    longint unsigned dropped_events;
+    longint unsigned dropped_skips;
+  } tally_t;
+
+  // Cover points seen by the model
+  typedef struct {
+    longint unsigned stored_at_close;
+    longint unsigned late_after_close;
+    longint unsigned late_unsynced;
+    longint unsigned late_unresolved;
+    longint unsigned older_epoch;
+    longint unsigned skip_unsynced;
+    longint unsigned skip_closed;
+    longint unsigned old_schedule;
+    longint unsigned cal_with_trig;
+    longint unsigned capacity_skip;
+    longint unsigned lost;
+  } points_t;
+
+  class tb_model;
+
+    // Programmed registers
+    int prog_latency;
+    int prog_window;
+    int prog_cal_delay;
+    int prog_cal_tag;
+    logic [31:0] prog_lane_ctrl;
+    int prog_mon_period;
+
+    // Crossing state
+    bit synced;
+    longint seq;
+    int bcid;
+    bit bcid_known;
+    longint epoch_start[$];
+    longint close_ptr;
+    int act_latency;
+    int act_window;
+    int close_latency;
+    int close_window;
+    int old_left;
+    logic [L1ID_W-1:0] l1id;
+    bit l1id_known;
+    bit cal_armed;
+    longint cal_fire_seq;
+    logic [TAG_W-1:0] cal_tag_armed;
+    longint unsigned sync_change_cycle;
+
+    // Stored records per crossing
+    rec_t store[longint][$];
+
+    // Triggers whose event has not been received
+    tb_trigger pending[$];
+    tb_trigger served_history[$];
+    int unsigned trigger_count;
+
+    readback_t readbacks[$];
+    tally_t tally;
+    points_t points;
+    longint taken_now[$];
+    longint unsigned taken_now_cycle;
+    longint unsigned last_close_cycle;
+    longint last_close_from;
+    longint unsigned stored_total;
+    longint unsigned late_total;
+
+    function new();
+      apb_reset();
+      core_reset();
+      tally  = '{default: 0};
+      points = '{default: 0};
+    endfunction
+
+    // Register-file reset
+    function void apb_reset();
+      prog_latency = LAT_RESET;
+      prog_window = WIN_RESET;
+      prog_cal_delay = 100;
+      prog_cal_tag = 0;
+      prog_lane_ctrl = 0;
+      prog_mon_period = 1024;
+      tally = '{default: 0};
+    endfunction
+
+    // Core reset
+    function void core_reset();
+      if (synced) sync_change_cycle = cycle;
+      synced = 0;
+      bcid_known = 0;
+      l1id_known = 0;
+      epoch_start.delete();
+      close_ptr = seq + 1;
+      act_latency = prog_latency;
+      act_window = prog_window;
+      close_latency = act_latency;
+      close_window = act_window;
+      old_left = 0;
+      cal_armed = 0;
+      store.delete();
+      foreach (pending[i]) begin
+        tally.dropped_events++;
+        if (pending[i].verdict != MUST_SERVE) tally.dropped_skips++;
+      end
+      pending.delete();
+      served_history.delete();
+    endfunction
+
+    function void clear_counters();
+      tally = '{default: 0};
+    endfunction
+
+    // Find the BCID of a tracked crossing
+    function bit crossing_bcid(longint crossing, output int value);
+      value = 0;
+      foreach (epoch_start[i]) begin
+        if (crossing >= epoch_start[i]) begin
+          value = int'((crossing - epoch_start[i]) % BCID_SPAN);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Convert a stamp to a crossing, -1 when unresolved
+    function longint resolve(logic [BCID_W-1:0] stamp);
+      longint epoch_end;
+      longint length;
+      int last_bcid;
+      foreach (epoch_start[i]) begin
+        epoch_end = (i == 0) ? seq : epoch_start[i-1] - 1;
+        length = epoch_end - epoch_start[i] + 1;
+        last_bcid = int'((epoch_end - epoch_start[i]) % BCID_SPAN);
+        if (length >= BCID_SPAN || int'(stamp) <= last_bcid) begin
+          if (i > 0) points.older_epoch++;
+          return epoch_end - ((last_bcid - int'(stamp) + BCID_SPAN) % BCID_SPAN);
+        end
+      end
+      return -1;
+    endfunction
+
+    // Judge a record taken this cycle
+    function void take_record(rec_t rec);
+      longint crossing;
+      tally.records_taken++;
+      crossing = synced ? resolve(rec.stamp) : -1;
+      if (!synced) points.late_unsynced++;
+      else if (crossing < 0) points.late_unresolved++;
+      else if (crossing >= last_close_from && crossing < close_ptr && cycle == last_close_cycle + 1) begin
+        points.late_after_close++;
+      end
+      if (taken_now_cycle != cycle) taken_now.delete();
+      taken_now_cycle = cycle;
+      taken_now.push_back(crossing);
+      if (crossing < 0 || crossing < close_ptr) begin
+        tally.late_hits++;
+        late_total++;
+      end else begin
+        store[crossing].push_back(rec);
+        stored_total++;
+      end
+    endfunction
+
+    // Row and credit bounds of the admission rules
+    function verdict_e capacity(longint first, longint last);
+      int in_flight;
+      int rows;
+      longint newest;
+      in_flight = 0;
+      foreach (pending[i]) begin
+        if (pending[i].verdict != MUST_SKIP) in_flight++;
+      end
+      if (in_flight >= TQ_DEPTH) return MAY_SKIP;
+      while (served_history.size() > 0 && served_history[0].received) begin
+        void'(served_history.pop_front());
+      end
+      rows   = 0;
+      newest = -1;
+      foreach (served_history[i]) begin
+        for (longint c = served_history[i].first_seq; c <= served_history[i].last_seq; c++) begin
+          if (c > newest) begin
+            rows++;
+            newest = c;
+          end
+        end
+      end
+      for (longint c = first; c <= last; c++) begin
+        if (c > newest) begin
+          rows++;
+          newest = c;
+        end
+      end
+      if (rows > HELD_ROWS) return MAY_SKIP;
+      return MUST_SERVE;
+    endfunction
+
+    // Admit one trigger
+    function void trigger(logic [TAG_W-1:0] tag, bit is_cal);
+      tb_trigger trig;
+      int value;
+      int waiting_skips;
+      longint oldest;
+      trig = new();
+      trig.index = trigger_count++;
+      trig.tag = tag;
+      trig.is_cal = is_cal;
+      trig.window = act_window;
+      trig.first_seq = seq - act_latency - act_window + 1;
+      trig.last_seq = seq - act_latency;
+      trig.l1id = l1id;
+      trig.l1id_known = l1id_known;
+      trig.strobe_cycle = cycle;
+      l1id = l1id + 1'b1;
+
+      // Pick the header BCID
+      if (synced && crossing_bcid(trig.last_seq, value)) begin
+        trig.bcid = value[BCID_W-1:0];
+        trig.bcid_known = 1;
+      end else begin
+        trig.bcid = BCID_W'((bcid - act_latency + 2 * BCID_SPAN) % BCID_SPAN);
+        trig.bcid_known = bcid_known;
+      end
+
+      // Decide served or skipped
+      oldest = (epoch_start.size() > 0) ? epoch_start[$] : seq + 1;
+      if (!synced || trig.first_seq < close_ptr || trig.first_seq < oldest) begin
+        trig.verdict = MUST_SKIP;
+        if (!synced) points.skip_unsynced++;
+        else if (trig.first_seq < close_ptr) points.skip_closed++;
+      end else begin
+        trig.verdict = capacity(trig.first_seq, trig.last_seq);
+      end
+      waiting_skips = 0;
+      foreach (pending[i]) begin
+        if (pending[i].verdict != MUST_SERVE) waiting_skips++;
+      end
+      if (trig.verdict == MUST_SKIP) begin
+        trig.closed = 1;
+        trig.close_cycle = cycle;
+      end
+      trig.may_lose = trig.verdict != MUST_SERVE && waiting_skips >= SKIP_DEPTH;
+      pending.push_back(trig);
+      if (trig.verdict != MUST_SKIP) served_history.push_back(trig);
+    endfunction
+
+    // Close every crossing below a bound
+    function void close_below(longint bound);
+      if (bound <= close_ptr) return;
+      if (taken_now_cycle == cycle) begin
+        foreach (taken_now[i]) begin
+          if (taken_now[i] >= close_ptr && taken_now[i] < bound) points.stored_at_close++;
+        end
+      end
+      last_close_cycle = cycle;
+      last_close_from = close_ptr;
+      close_ptr = bound;
+      foreach (pending[i]) begin
+        if (!pending[i].closed && pending[i].last_seq < close_ptr) begin
+          pending[i].closed = 1;
+          pending[i].close_cycle = cycle;
+        end
+      end
+    endfunction
+
+    // Drop records no event can use any more
+    function void prune();
+      longint keep;
+      keep = close_ptr;
+      foreach (pending[i]) begin
+        if (pending[i].verdict != MUST_SKIP && pending[i].first_seq < keep) begin
+          keep = pending[i].first_seq;
+        end
+      end
+      while (store.num() > 0) begin
+        longint first;
+        void'(store.first(first));
+        if (first >= keep) break;
+        store.delete(first);
+      end
+    endfunction
+
+    // Apply one strobe
+    function void strobe(logic [2:0] cmd, logic [TAG_W-1:0] tag);
+      int close_age;
+      int new_latency;
+      int new_window;
+      seq++;
+
+      // Advance the crossing counters
+      if (cmd == FC_BCR) begin
+        bcid = 0;
+        bcid_known = 1;
+        new_latency = prog_latency;
+        new_window = prog_window;
+        if (synced && (new_latency != act_latency || new_window != act_window)) begin
+          close_latency = act_latency;
+          close_window = act_window;
+          old_left = act_window - 1;
+        end
+        act_latency = new_latency;
+        act_window  = new_window;
+        if (!synced) begin
+          synced = 1;
+          sync_change_cycle = cycle;
+          close_ptr = seq;
+          epoch_start.delete();
+        end
+        epoch_start.push_front(seq);
+        if (epoch_start.size() > EPOCHS) void'(epoch_start.pop_back());
+      end else begin
+        bcid = (bcid + 1) % BCID_SPAN;
+      end
+
+      if (cmd == FC_ECR) begin
+        l1id = 0;
+        l1id_known = 1;
+      end
+
+      // Take the triggers of this strobe
+      if (cmd == FC_TRIG) trigger(tag, 0);
+      if (cal_armed && seq == cal_fire_seq) begin
+        if (cmd == FC_TRIG) points.cal_with_trig++;
+        cal_armed = 0;
+        trigger(cal_tag_armed, 1);
+      end
+      if (cmd == FC_CAL && !cal_armed) begin
+        cal_armed = 1;
+        cal_fire_seq = seq + prog_cal_delay;
+        cal_tag_armed = TAG_W'(prog_cal_tag);
+      end
+
+      // Close old crossings
+      if (synced) begin
+        if (old_left > 0) begin
+          close_age = close_latency + close_window - 1;
+          points.old_schedule++;
+          old_left--;
+        end else begin
+          close_age = act_latency + act_window - 1;
+        end
+        close_below(seq - close_age + 1);
+      end
+      prune();
+    endfunction
+
+    // Registers the model can predict
+    function bit readable(logic [31:0] addr);
+      case (addr)
+        REG_ID, REG_STATUS, REG_LATENCY, REG_WINDOW, REG_CAL_DELAY, REG_CAL_TAG, REG_LANE_CTRL,
+        REG_MON_PERIOD, REG_LOST_HITS, REG_LATE_HITS, REG_TRIG_LOST, REG_SKIPPED, REG_EVENTS,
+        REG_CORRECTED, REG_UNCORRECTABLE, REG_LEAKED, REG_TRUNCATED, REG_SCRUBBED:
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Expected read value, with a mask of the bits the model knows
+    function bit read_value(logic [11:0] addr, output logic [31:0] value, output logic [31:0] mask);
+      value = 0;
+      mask  = '1;
+      case (addr)
+        REG_ID: value = ID_VALUE;
+        REG_STATUS: begin
+          value = {29'd0, 1'b0, 1'b0, synced};
+          mask  = 32'hFFFF_FFF8;
+          if (cycle - sync_change_cycle > 8) mask[0] = 1'b1;
+          if (!allow_truncation) mask[1] = 1'b1;
+        end
+        REG_LATENCY: value = prog_latency;
+        REG_WINDOW: value = prog_window;
+        REG_CAL_DELAY: value = prog_cal_delay;
+        REG_CAL_TAG: value = prog_cal_tag;
+        REG_LANE_CTRL: value = prog_lane_ctrl;
+        REG_MON_PERIOD: value = prog_mon_period;
+        REG_READBACK, REG_COUNTER_CLEAR: value = 0;
+        REG_LOST_HITS, REG_LATE_HITS, REG_TRIG_LOST, REG_SKIPPED, REG_EVENTS, REG_CORRECTED,
+        REG_UNCORRECTABLE, REG_LEAKED, REG_TRUNCATED, REG_SCRUBBED:
+        mask = 0;
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    // Expected error of a read
+    function bit read_error(logic [11:0] addr);
+      logic [31:0] value;
+      logic [31:0] mask;
+      return !read_value(addr, value, mask);
+    endfunction
+
+    // Apply a write and check the response; returns 1 when the response was expected
+    function bit write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe_bits,
+                       bit seen_error);
+      bit ok;
+      bit either;
+      readback_t frame;
+      logic [31:0] mask;
+      ok = strobe_bits == 4'hF;
+      either = 0;
+      case (addr)
+        REG_LATENCY: ok &= data >= LAT_MIN && data <= LAT_MAX;
+        REG_WINDOW: ok &= data >= 1 && data <= WIN_MAX;
+        REG_CAL_DELAY: ok &= data >= 1 && data <= 511;
+        REG_CAL_TAG: ok &= data <= 31;
+        REG_LANE_CTRL: ok &= data[31:2] == 0;
+        REG_MON_PERIOD: ok &= data >= 32 && data <= 65535;
+        REG_COUNTER_CLEAR: ok &= data == 1;
+        REG_READBACK: begin
+          ok &= data[31:12] == 0 && readable(data);
+
+          // A full queue can only be told apart from the lane side
+          either = ok && (readbacks.size() >= 4 || prog_lane_ctrl[1]);
+        end
+        default: ok = 0;
+      endcase
+      if (!ok) return seen_error;
+      if (seen_error) return either;
+
+      // Commit the write
+      case (addr)
+        REG_LATENCY: prog_latency = data;
+        REG_WINDOW: prog_window = data;
+        REG_CAL_DELAY: prog_cal_delay = data;
+        REG_CAL_TAG: prog_cal_tag = data;
+        REG_LANE_CTRL: prog_lane_ctrl = data;
+        REG_MON_PERIOD: prog_mon_period = data;
+        REG_COUNTER_CLEAR: clear_counters();
+        REG_READBACK: begin
+          frame.addr = data[15:0];
+          frame.value_known = read_value(data[11:0], frame.value, mask) && mask == '1;
+          readbacks.push_back(frame);
+        end
+        default: ;
+      endcase
+      return 1;
+    endfunction
+
+    // Event data the lane should be sending
+    function bit data_waiting();
+      foreach (pending[i]) begin
+        if (pending[i].closed && cycle - pending[i].close_cycle >= WAIT_AFTER_CLOSE) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit events_due();
+      foreach (pending[i]) begin
+        if (pending[i].closed) return 1;
+      end
+      return 0;
+    endfunction
+
+  endclass
+
+endpackage

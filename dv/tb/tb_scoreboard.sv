@@ -1,0 +1,244 @@
+// Event scoreboard
+
+package tb_scoreboard_pkg;
+
+  import tgr_pkg::*;
+  import tb_pkg::*;
+  import tb_model_pkg::*;
+
+  class tb_scoreboard;
+
+    tb_model model;
+    int header_latency_worst;
+    longint unsigned served_events;
+    longint unsigned hits_received;
+    longint unsigned monitor_frames;
+    longint unsigned readback_frames;
+    bit monitor_allowed;
+
+    function new(tb_model model);
+      this.model = model;
+      header_latency_worst = 0;
+    endfunction
+
+    function bit same_trigger(tb_trigger trig, tb_lane_event event_seen);
+      if (trig.tag != event_seen.tag) return 0;
+      if (trig.l1id_known && trig.l1id != event_seen.l1id) return 0;
+      return 1;
+    endfunction
+
+    // Compare the hits of a served event as sets per offset
+    function void compare_hits(tb_trigger trig, tb_lane_event event_seen);
+      int expected[hit_key_t];
+      int extra;
+      int missing;
+      hit_key_t key;
+      for (longint c = trig.first_seq; c <= trig.last_seq; c++) begin
+        if (model.store.exists(c)) begin
+          foreach (model.store[c][i]) begin
+            key = make_key(int'(c - trig.first_seq), model.store[c][i]);
+            if (expected.exists(key)) expected[key]++;
+            else expected[key] = 1;
+          end
+        end
+      end
+      check(trig.last_seq < model.close_ptr, $sformatf(
+            "event L1ID %0d left before its window closed", event_seen.l1id));
+
+      // Take away every hit seen
+      extra = 0;
+      foreach (event_seen.hits[i]) begin
+        key = event_seen.hits[i];
+        if (expected.exists(key) && expected[key] > 0) begin
+          expected[key]--;
+        end else begin
+          if (extra < 4) begin
+            info($sformatf("unexpected hit in event L1ID %0d: %s", event_seen.l1id, key_text(key)));
+          end
+          extra++;
+        end
+      end
+      missing = 0;
+      foreach (expected[k]) begin
+        if (expected[k] > 0 && missing < 4 && !allow_entry_loss && !event_seen.truncated) begin
+          info($sformatf("missing hit in event L1ID %0d: %s", event_seen.l1id, key_text(k)));
+        end
+        missing += expected[k];
+      end
+      check(extra == 0, $sformatf("event L1ID %0d has %0d unexpected hits", event_seen.l1id, extra
+            ));
+      if (event_seen.truncated) begin
+        check(allow_truncation, $sformatf("event L1ID %0d truncated", event_seen.l1id));
+      end else if (allow_entry_loss) begin
+        model.tally.missing += missing;
+      end else begin
+        check(missing == 0, $sformatf(
+              "event L1ID %0d misses %0d of its hits", event_seen.l1id, missing));
+      end
+    endfunction
+
+    // Match one event from the lane against the trigger stream
+    function void on_event(tb_lane_event event_seen);
+      int found;
+      int lost;
+      int latency;
+      tb_trigger trig;
+      if (model.pending.size() == 0) begin
+        check(0, $sformatf(
+              "event tag %0d L1ID %0d with no trigger pending", event_seen.tag, event_seen.l1id));
+        return;
+      end
+
+      // Find the trigger and count the ones lost before it
+      found = -1;
+      foreach (model.pending[i]) begin
+        if (found < 0 && same_trigger(model.pending[i], event_seen)) found = i;
+        if (found < 0 && !model.pending[i].may_lose) break;
+      end
+      if (found < 0) found = 0;
+      lost = 0;
+      for (int i = 0; i < found; i++) begin
+        trig = model.pending.pop_front();
+        trig.received = 1;
+        check(trig.may_lose && allow_capacity_skip, $sformatf(
+              "trigger %0d (tag %0d L1ID %0d) has no event", trig.index, trig.tag, trig.l1id));
+        lost++;
+        model.tally.trig_lost++;
+        model.points.lost++;
+      end
+      trig = model.pending.pop_front();
+      trig.received = 1;
+
+      if (verbose) begin
+        info($sformatf(
+             "event tag %0d L1ID %0d BCID %0d window %0d skipped %0d lost %0d hits %0d, trigger %0d verdict %s",
+             event_seen.tag,
+             event_seen.l1id,
+             event_seen.bcid,
+             event_seen.window,
+             event_seen.skipped,
+             event_seen.lost,
+             event_seen.hit_count,
+             trig.index,
+             trig.verdict.name()
+             ));
+      end
+
+      // Header fields
+      check(event_seen.tag == trig.tag, $sformatf(
+            "trigger %0d tag %0d, header tag %0d", trig.index, trig.tag, event_seen.tag));
+      if (trig.l1id_known) begin
+        check(event_seen.l1id == trig.l1id, $sformatf(
+              "trigger %0d L1ID %0d, header L1ID %0d", trig.index, trig.l1id, event_seen.l1id));
+      end
+      if (trig.bcid_known) begin
+        check(event_seen.bcid == trig.bcid, $sformatf(
+              "trigger %0d BCID %0d, header BCID %0d", trig.index, trig.bcid, event_seen.bcid));
+      end
+      check(event_seen.window == trig.window, $sformatf(
+            "trigger %0d window %0d, header window %0d", trig.index, trig.window, event_seen.window
+            ));
+      check(event_seen.lost == (lost > 255 ? 255 : lost), $sformatf(
+            "trigger %0d header lost count %0d, expected %0d", trig.index, event_seen.lost, lost));
+      check(event_seen.trailer_tag == event_seen.tag, $sformatf(
+            "trigger %0d trailer tag %0d", trig.index, event_seen.trailer_tag));
+      check(event_seen.corrected == 0 || allow_corrected, $sformatf(
+            "trigger %0d trailer shows a corrected error", trig.index));
+
+      // Served or skipped
+      case (trig.verdict)
+        MUST_SERVE: begin
+          check(!event_seen.skipped, $sformatf(
+                "trigger %0d (tag %0d L1ID %0d) skipped, expected served",
+                trig.index,
+                trig.tag,
+                trig.l1id
+                ));
+        end
+        MUST_SKIP: begin
+          check(event_seen.skipped, $sformatf(
+                "trigger %0d (tag %0d L1ID %0d) served, expected skipped",
+                trig.index,
+                trig.tag,
+                trig.l1id
+                ));
+        end
+        default: begin
+          if (event_seen.skipped) model.points.capacity_skip++;
+          check(!event_seen.skipped || allow_capacity_skip, $sformatf(
+                "trigger %0d skipped for capacity in a test without stalls", trig.index));
+        end
+      endcase
+
+      // Hits
+      if (event_seen.skipped) begin
+        check(event_seen.hit_count == 0 && !event_seen.truncated, $sformatf(
+              "skipped event L1ID %0d carries %0d hits", event_seen.l1id, event_seen.hit_count));
+        model.tally.skipped++;
+      end else begin
+        compare_hits(trig, event_seen);
+        served_events++;
+        hits_received += event_seen.hits.size();
+      end
+      if (event_seen.truncated) model.tally.truncated++;
+      model.tally.events++;
+
+      // Header latency
+      latency = int'(event_seen.header_cycle - trig.strobe_cycle);
+      if (!event_seen.skipped && latency > header_latency_worst) header_latency_worst = latency;
+      model.prune();
+    endfunction
+
+    // Service frames
+    function void on_service(logic [7:0] kind, logic [15:0] addr, logic [31:0] value);
+      readback_t frame;
+      if (kind == SVC_READBACK) begin
+        readback_frames++;
+        if (model.readbacks.size() == 0) begin
+          check(0, $sformatf("readback frame of 0x%03h with none queued", addr));
+          return;
+        end
+        frame = model.readbacks.pop_front();
+        check(frame.addr == addr, $sformatf(
+              "readback frame address 0x%03h, expected 0x%03h", addr, frame.addr));
+        if (frame.value_known) begin
+          check(frame.value == value, $sformatf(
+                "readback of 0x%03h value 0x%08h, expected 0x%08h", addr, value, frame.value));
+        end
+      end else if (kind == SVC_MONITOR) begin
+        monitor_frames++;
+        check(monitor_allowed, "monitor frame while monitoring is off");
+        check(addr >= REG_LOST_HITS && addr <= REG_SCRUBBED && addr[1:0] == 0, $sformatf(
+              "monitor frame of address 0x%03h", addr));
+      end else begin
+        check(0, $sformatf("service frame of kind %0d", kind));
+      end
+    endfunction
+
+    // Account for triggers still waiting at the end
+    function void finish();
+      tb_trigger trig;
+      while (model.pending.size() > 0) begin
+        trig = model.pending.pop_front();
+        if (trig.may_lose && allow_capacity_skip) begin
+          model.tally.trig_lost++;
+        end else begin
+          check(0, $sformatf(
+                "trigger %0d (tag %0d L1ID %0d) never produced an event",
+                trig.index,
+                trig.tag,
+                trig.l1id
+                ));
+        end
+      end
+      check(model.readbacks.size() == 0, $sformatf(
+            "%0d readback frames never arrived", model.readbacks.size()));
+    endfunction
+
+  endclass
+
+  // Shared handles
+  tb_model model_h;
+  tb_scoreboard scoreboard_h;
+
+endpackage

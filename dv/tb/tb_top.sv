@@ -1,0 +1,971 @@
+// Top-level testbench of tgr_top
+
+`include "tb_paths.svh"
+
+module tb_top;
+
+  import tgr_pkg::*;
+  import tb_pkg::*;
+  import tb_model_pkg::*;
+  import tb_scoreboard_pkg::*;
+
+  // Clock and resets
+  logic clk = 0;
+  logic rst_n = 0;
+  logic presetn = 0;
+
+  always #1 clk = ~clk;
+
+  // Design ports
+  logic [NUM_PORTS-1:0] cg_valid;
+  logic [NUM_PORTS-1:0] cg_ready;
+  rec_t cg_record[NUM_PORTS];
+  logic fc_strobe;
+  logic [2:0] fc_cmd;
+  logic [TAG_W-1:0] fc_tag;
+  logic [BCID_W-1:0] strobe_bcid;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic lane_valid;
+  logic [65:0] lane_block;
+  logic lane_ready;
+
+  // Spare link words for an unset fault path
+  logic [LINK_W-1:0] link_word_placeholder[NUM_GROUPS][4];
+
+  tgr_top u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_presetn   (presetn),
+      .i_cg_valid  (cg_valid),
+      .o_cg_ready  (cg_ready),
+      .i_cg_record (cg_record),
+      .i_fc_strobe (fc_strobe),
+      .i_fc_cmd    (fc_cmd),
+      .i_fc_tag    (fc_tag),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (pprot),
+      .o_pready    (pready),
+      .o_prdata    (prdata),
+      .o_pslverr   (pslverr),
+      .o_lane_valid(lane_valid),
+      .o_lane_block(lane_block),
+      .i_lane_ready(lane_ready)
+  );
+
+  tb_matrix u_matrix (
+      .i_clk        (clk),
+      .i_strobe     (fc_strobe),
+      .i_cmd        (fc_cmd),
+      .i_strobe_bcid(strobe_bcid),
+      .i_ready      (cg_ready),
+      .o_valid      (cg_valid),
+      .o_record     (cg_record)
+  );
+
+  tb_fast_cmd u_fast_cmd (
+      .i_clk        (clk),
+      .o_strobe     (fc_strobe),
+      .o_cmd        (fc_cmd),
+      .o_tag        (fc_tag),
+      .o_strobe_bcid(strobe_bcid)
+  );
+
+  tb_apb_bfm u_apb (
+      .i_clk    (clk),
+      .i_presetn(presetn),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_pready (pready),
+      .i_prdata (prdata),
+      .i_pslverr(pslverr)
+  );
+
+  tb_lane_rx u_lane (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_lane_valid(lane_valid),
+      .i_lane_block(lane_block),
+      .o_lane_ready(lane_ready)
+  );
+
+  tb_monitor u_monitor (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_presetn  (presetn),
+      .i_cg_valid (cg_valid),
+      .o_cg_ready (cg_ready),
+      .i_cg_record(cg_record),
+      .i_fc_strobe(fc_strobe),
+      .i_fc_cmd   (fc_cmd),
+      .i_fc_tag   (fc_tag),
+      .i_psel     (psel),
+      .i_penable  (penable),
+      .i_pwrite   (pwrite),
+      .i_paddr    (paddr),
+      .i_pwdata   (pwdata),
+      .i_pstrb    (pstrb),
+      .o_pready   (pready),
+      .o_prdata   (prdata),
+      .o_pslverr  (pslverr)
+  );
+
+  tb_checks u_checks (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_presetn   (presetn),
+      .i_cg_valid  (cg_valid),
+      .o_cg_ready  (cg_ready),
+      .i_cg_record (cg_record),
+      .i_fc_strobe (fc_strobe),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_paddr     (paddr),
+      .i_pwrite    (pwrite),
+      .o_pready    (pready),
+      .o_lane_valid(lane_valid),
+      .o_lane_block(lane_block),
+      .i_lane_ready(lane_ready)
+  );
+
+  // Count cycles between falling edges so every sampling process sees one value
+  always @(negedge clk) cycle++;
+
+  // Watchdog on event progress while the lane is free
+  int idle_cycles = 0;
+  longint unsigned last_event_blocks = 0;
+  longint unsigned cycle_limit = 64'd50_000_000;
+
+  always @(posedge clk) begin
+    if (!rst_n || !lane_ready || scoreboard_h == null || !scoreboard_h.model.events_due() ||
+        u_lane.event_blocks != last_event_blocks) begin
+      idle_cycles = 0;
+    end else begin
+      idle_cycles++;
+    end
+    last_event_blocks = u_lane.event_blocks;
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      check(0, $sformatf(
+            "watchdog: no event data for %0d cycles with events due and the lane free", idle_cycles
+            ));
+      end_test();
+    end
+    if (cycle > cycle_limit) begin
+      check(0, $sformatf("cycle limit %0d reached", cycle_limit));
+      end_test();
+    end
+  end
+
+  // Slack on counters that move inside the design before the lane shows them
+  int counter_slack = 0;
+  bit counters_checked = 0;
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    bit error;
+    u_apb.write(addr, data, error);
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    u_apb.read(addr, data, error);
+  endtask
+
+  // Reset both domains, program the window and synchronize
+  task automatic start_up(int latency, int window);
+    u_matrix.enable = 0;
+    rst_n = 0;
+    presetn = 0;
+    repeat (8) @(negedge clk);
+    rst_n   = 1;
+    presetn = 1;
+    repeat (2) @(negedge clk);
+    if (latency != LAT_RESET) apb_write(REG_LATENCY, latency);
+    if (window != WIN_RESET) apb_write(REG_WINDOW, window);
+    u_fast_cmd.send(FC_ECR);
+    u_fast_cmd.send(FC_BCR);
+    u_matrix.enable = 1;
+    info($sformatf("synchronized with LATENCY %0d WINDOW %0d", latency, window));
+  endtask
+
+  task automatic run_crossings(int count);
+    int step;
+    step = count / 10 > 0 ? count / 10 : count;
+    for (int done = 0; done < count; done += step) begin
+      u_fast_cmd.wait_strobes(count - done < step ? count - done : step);
+      info($sformatf(
+           "crossing %0d of %0d: %0d records, %0d events",
+           done + step,
+           count,
+           scoreboard_h.model.tally.records_taken,
+           scoreboard_h.model.tally.events
+           ));
+    end
+  endtask
+
+  // Triggers whose event must still come
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    foreach (scoreboard_h.model.pending[i]) begin
+      if (!(scoreboard_h.model.pending[i].may_lose && allow_capacity_skip)) count++;
+    end
+    return count;
+  endfunction
+
+  // Stop triggers and wait until every expected event has arrived
+  task automatic drain_events();
+    int waited;
+    u_fast_cmd.random_triggers = 0;
+    u_fast_cmd.period = 0;
+    u_fast_cmd.burst_left = 0;
+    u_lane.force_stall = 0;
+    u_matrix.enable = 0;
+    while (u_fast_cmd.directed.size() > 0) @(posedge clk);
+    waited = 0;
+    while ((outstanding() > 0 || u_matrix.backlog() > 0 || scoreboard_h.model.readbacks.size() > 0)
+           && waited < 3000) begin
+      u_fast_cmd.wait_strobes(1);
+      waited++;
+    end
+    if (scoreboard_h.model.pending.size() > 0) u_fast_cmd.wait_strobes(40);
+    info($sformatf("drained after %0d crossings", waited));
+  endtask
+
+  // Pulse the core reset so that a strobe falls in the first cycle after it
+  task automatic core_reset_pulse(int crossings_low);
+    u_fast_cmd.wait_strobes(1);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (CROSSING_CYCLES * crossings_low - 1) @(negedge clk);
+    rst_n = 1;
+    @(posedge clk);
+    check(fc_strobe, "no strobe in the first cycle after the core reset");
+    check(cg_valid != 0, "no record offered in the first cycle after the core reset");
+    check((cg_valid & ~cg_ready) == 0, $sformatf(
+          "records offered in the first cycle after the core reset not taken (%b %b)",
+          cg_valid,
+          cg_ready
+          ));
+  endtask
+
+  // Check one counter against a range
+  function automatic void check_range(string name, logic [31:0] value, longint low, longint high);
+    longint reading;
+    reading = longint'(value);
+    check(reading >= low && reading <= high, $sformatf(
+          "%s reads %0d, expected %0d to %0d", name, value, low, high));
+  endfunction
+
+  // Read every counter and compare with the model
+  task automatic check_counters();
+    logic [31:0] lost_hits;
+    logic [31:0] late_hits;
+    logic [31:0] trig_lost;
+    logic [31:0] skipped;
+    logic [31:0] events;
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    logic [31:0] leaked;
+    logic [31:0] truncated;
+    logic [31:0] scrubbed;
+    logic [31:0] status;
+    tally_t tally;
+    apb_read(REG_LOST_HITS, lost_hits);
+    apb_read(REG_LATE_HITS, late_hits);
+    apb_read(REG_TRIG_LOST, trig_lost);
+    apb_read(REG_SKIPPED, skipped);
+    apb_read(REG_EVENTS, events);
+    apb_read(REG_CORRECTED, corrected);
+    apb_read(REG_UNCORRECTABLE, uncorrectable);
+    apb_read(REG_LEAKED, leaked);
+    apb_read(REG_TRUNCATED, truncated);
+    apb_read(REG_SCRUBBED, scrubbed);
+    apb_read(REG_STATUS, status);
+    tally = scoreboard_h.model.tally;
+    info($sformatf(
+         "counters: LOST_HITS %0d LATE_HITS %0d TRIG_LOST %0d SKIPPED %0d EVENTS %0d",
+         lost_hits,
+         late_hits,
+         trig_lost,
+         skipped,
+         events
+         ));
+    info($sformatf(
+         "counters: CORRECTED %0d UNCORRECTABLE %0d LEAKED %0d TRUNCATED %0d SCRUBBED %0d",
+         corrected,
+         uncorrectable,
+         leaked,
+         truncated,
+         scrubbed
+         ));
+    info($sformatf(
+         "model: records %0d late %0d missing %0d events %0d skipped %0d lost %0d",
+         tally.records_taken,
+         tally.late_hits,
+         tally.missing,
+         tally.events,
+         tally.skipped,
+         tally.trig_lost
+         ));
+    check_range("LATE_HITS", late_hits, tally.late_hits - counter_slack * 64, tally.late_hits);
+    if (allow_entry_loss) begin
+      check(lost_hits >= late_hits, "LOST_HITS below LATE_HITS");
+      check(tally.missing <= longint'(lost_hits) - longint'(late_hits), $sformatf(
+            "%0d records missing from events, only %0d counted as lost for entries",
+            tally.missing,
+            lost_hits - late_hits
+            ));
+    end else begin
+      check(lost_hits == late_hits, $sformatf(
+            "LOST_HITS %0d differs from LATE_HITS %0d", lost_hits, late_hits));
+    end
+    check_range("EVENTS", events, longint'(tally.events) - counter_slack,
+                tally.events + tally.dropped_events);
+    check_range("SKIPPED", skipped, longint'(tally.skipped) - counter_slack,
+                tally.skipped + tally.dropped_skips);
+    check_range("TRIG_LOST", trig_lost, longint'(tally.trig_lost) - counter_slack,
+                tally.trig_lost + tally.dropped_skips);
+    check_range("TRUNCATED", truncated, longint'(tally.truncated) - counter_slack,
+                tally.truncated + tally.dropped_events);
+    if (!allow_corrected) check(corrected == 0, "CORRECTED not zero without injected errors");
+    if (!allow_truncation) begin
+      check(uncorrectable == 0, "UNCORRECTABLE not zero without injected errors");
+      check(leaked == 0, "LEAKED not zero without injected errors");
+      check(status[1] == 0, "STATUS.FLIST_ERR set without injected errors");
+    end
+    check(scrubbed == 0, "SCRUBBED not zero without upsets");
+    counters_checked = 1;
+  endtask
+
+  // Print the summary and stop
+  task automatic end_test();
+    scoreboard_h.finish();
+    info($sformatf(
+         "matrix: %0d records generated, %0d taken, %0d waiting",
+         u_matrix.generated,
+         u_matrix.taken,
+         u_matrix.backlog()
+         ));
+    info($sformatf(
+         "lane: %0d blocks, %0d event, %0d idle, %0d service, %0d PRBS",
+         u_lane.blocks,
+         u_lane.event_blocks,
+         u_lane.idle_blocks,
+         u_lane.service_blocks,
+         u_lane.prbs_blocks
+         ));
+    info($sformatf(
+         "events: %0d received, %0d served, %0d hits, worst header latency %0d cycles",
+         u_lane.events_seen,
+         scoreboard_h.served_events,
+         scoreboard_h.hits_received,
+         scoreboard_h.header_latency_worst
+         ));
+    info($sformatf(
+         "cover: stored at close %0d, late after close %0d, late unsynced %0d, late unresolved %0d",
+         model_h.points.stored_at_close,
+         model_h.points.late_after_close,
+         model_h.points.late_unsynced,
+         model_h.points.late_unresolved
+         ));
+    info($sformatf(
+         "cover: older epoch %0d, skip unsynced %0d, skip closed %0d, capacity skip %0d, lost %0d",
+         model_h.points.older_epoch,
+         model_h.points.skip_unsynced,
+         model_h.points.skip_closed,
+         model_h.points.capacity_skip,
+         model_h.points.lost
+         ));
+    info($sformatf(
+         "cover: old-schedule closes %0d, calibration with TRIG %0d, readback frames %0d",
+         model_h.points.old_schedule,
+         model_h.points.cal_with_trig,
+         scoreboard_h.readback_frames
+         ));
+    $display("%s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
+    if (checks_failed > 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endtask
+
+  // Check register access rules
+  task automatic register_checks();
+    logic [31:0] value;
+    bit error;
+    logic [11:0] config_regs[6] = '{
+        REG_LATENCY,
+        REG_WINDOW,
+        REG_CAL_DELAY,
+        REG_CAL_TAG,
+        REG_LANE_CTRL,
+        REG_MON_PERIOD
+    };
+    info("register checks");
+
+    // Read the reset values
+    apb_read(REG_ID, value);
+    check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
+    foreach (config_regs[i]) apb_read(config_regs[i], value);
+    apb_read(REG_READBACK, value);
+    apb_read(REG_COUNTER_CLEAR, value);
+    apb_read(12'h100, value);
+    apb_read(12'h028, value);
+
+    // Refuse bad writes
+    apb_write(REG_LATENCY, LAT_MIN - 1);
+    apb_write(REG_LATENCY, LAT_MAX + 1);
+    apb_write(REG_WINDOW, 0);
+    apb_write(REG_WINDOW, WIN_MAX + 1);
+    apb_write(REG_CAL_DELAY, 0);
+    apb_write(REG_CAL_DELAY, 512);
+    apb_write(REG_CAL_TAG, 32);
+    apb_write(REG_LANE_CTRL, 4);
+    apb_write(REG_MON_PERIOD, 31);
+    apb_write(REG_MON_PERIOD, 65536);
+    apb_write(REG_COUNTER_CLEAR, 2);
+    apb_write(REG_ID, 0);
+    apb_write(REG_STATUS, 1);
+    apb_write(REG_EVENTS, 1);
+    apb_write(12'h100, 1);
+    apb_write(REG_READBACK, 12'h100);
+    apb_write(REG_READBACK, REG_READBACK);
+    u_apb.write_strobe(REG_LATENCY, 100, 4'b0111, error);
+    u_apb.write_strobe(REG_WINDOW, 2, 4'b0001, error);
+    foreach (config_regs[i]) apb_read(config_regs[i], value);
+
+    // Accept good writes and read them back
+    apb_write(REG_CAL_DELAY, 511);
+    apb_write(REG_CAL_TAG, 31);
+    apb_write(REG_MON_PERIOD, 32);
+    apb_write(REG_MON_PERIOD, 65535);
+    foreach (config_regs[i]) apb_read(config_regs[i], value);
+    apb_write(REG_READBACK, REG_ID);
+    apb_write(REG_READBACK, REG_CAL_DELAY);
+    apb_write(REG_READBACK, REG_MON_PERIOD);
+    apb_write(REG_CAL_DELAY, 100);
+    apb_write(REG_CAL_TAG, 0);
+    apb_write(REG_MON_PERIOD, 1024);
+  endtask
+
+  task automatic test_smoke();
+    int latency = 20;
+    start_up(latency, 4);
+    register_checks();
+    u_fast_cmd.period = 10;
+    run_crossings(150);
+
+    // Calibration trigger meeting a TRIG on its strobe
+    u_fast_cmd.period = 0;
+    apb_write(REG_CAL_DELAY, latency + 1);
+    apb_write(REG_CAL_TAG, 7);
+    u_fast_cmd.send(FC_CAL);
+    u_fast_cmd.wait_strobes(3);
+    u_fast_cmd.send(FC_CAL);
+    u_fast_cmd.wait_strobes(latency + 1 - 5);
+    u_fast_cmd.send(FC_TRIG, 5'd3);
+    u_fast_cmd.send(FC_BCR);
+    u_fast_cmd.period = 7;
+    run_crossings(100);
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_random();
+    int latency;
+    int window;
+    allow_capacity_skip = 1;
+    latency = int'(urange(LAT_MIN, 80));
+    window = int'(urange(1, WIN_MAX));
+    start_up(latency, window);
+    u_fast_cmd.random_triggers = 1;
+    for (int block = 0; block < crossings / 100; block++) begin
+      run_crossings(100);
+      case (urange(
+          0, 5
+      ))
+        0: u_fast_cmd.send(FC_BCR);
+        1: u_fast_cmd.send(FC_ECR);
+        2: u_fast_cmd.burst_left = int'(urange(2, 12));
+        3: begin
+          apb_write(REG_CAL_DELAY, urange(latency, latency + window - 1));
+          u_fast_cmd.send(FC_CAL);
+        end
+        default: ;
+      endcase
+    end
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_bcid_wrap();
+    start_up(100, 3);
+    u_fast_cmd.random_triggers = 1;
+    run_crossings(700);
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(19);
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(590);
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(490);
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(600);
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_core_reset();
+    logic [31:0] status;
+    start_up(30, 4);
+    u_fast_cmd.random_triggers = 1;
+    run_crossings(300);
+
+    // Reset the core alone with an ECR waiting for the first strobe after it
+    info("core reset in mid-traffic");
+    fork
+      core_reset_pulse(3);
+      begin
+        repeat (20) @(posedge clk);
+        void'(u_fast_cmd.push(FC_ECR));
+      end
+    join
+    run_crossings(100);
+    apb_read(REG_STATUS, status);
+    check(status[0] == 0, "STATUS.SYNCED set before a BCR");
+    info("BCR after the core reset");
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(300);
+    apb_read(REG_STATUS, status);
+    check(status[0] == 1, "STATUS.SYNCED clear after the BCR");
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_apb_reset();
+    logic [31:0] value;
+    bit error;
+    drain = 16;
+    start_up(30, 3);
+    apb_write(REG_CAL_TAG, 9);
+    apb_write(REG_MON_PERIOD, 77);
+    u_fast_cmd.random_triggers = 1;
+    run_crossings(300);
+
+    // Reset the register file alone
+    info("register-file reset in mid-traffic");
+    counter_slack = scoreboard_h.model.pending.size() + 2;
+    @(negedge clk);
+    presetn = 0;
+    repeat (7) @(negedge clk);
+    presetn = 1;
+    u_apb.transfer(0, REG_LATENCY, 0, 0, value, error, 1);
+    check(value == LAT_RESET && !error, $sformatf("LATENCY reads %0d after the reset", value));
+    apb_read(REG_WINDOW, value);
+    apb_read(REG_CAL_TAG, value);
+    apb_read(REG_MON_PERIOD, value);
+    run_crossings(200);
+
+    // The next BCR activates the defaults
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(700);
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_overlap_stall();
+    start_up(20, 4);
+    run_crossings(30);
+    u_lane.force_stall = 1;
+    u_fast_cmd.send(FC_TRIG, 5'd11);
+    u_fast_cmd.send(FC_TRIG, 5'd12);
+    run_crossings(40);
+    info("releasing the lane");
+    u_lane.force_stall = 0;
+    run_crossings(20);
+    drain_events();
+    check(scoreboard_h.served_events == 2, $sformatf(
+          "%0d events served, expected 2", scoreboard_h.served_events));
+    check_counters();
+  endtask
+
+  task automatic test_latency_change();
+    drain = 8;
+    hits_mean = 4;
+    start_up(16, 4);
+    u_fast_cmd.period = 12;
+    run_crossings(600);
+    info("LATENCY 16 to 500 at a BCR");
+    apb_write(REG_LATENCY, 500);
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(700);
+    info("LATENCY 500 to 16 at a BCR");
+    apb_write(REG_LATENCY, 16);
+    u_fast_cmd.send(FC_BCR);
+    run_crossings(200);
+    drain_events();
+    check(scoreboard_h.model.tally.trig_lost == 0, "triggers lost across the latency change");
+    check_counters();
+  endtask
+
+  task automatic test_lost_triggers();
+    allow_capacity_skip = 1;
+    hits_mean = 2;
+    start_up(20, 1);
+    run_crossings(30);
+    u_lane.force_stall = 1;
+    info("70 triggers into a stalled lane");
+    u_fast_cmd.burst_left = 70;
+    run_crossings(100);
+    u_lane.force_stall = 0;
+    u_fast_cmd.period  = 5;
+    run_crossings(60);
+    drain_events();
+    info($sformatf("%0d triggers lost", scoreboard_h.model.tally.trig_lost));
+    check_counters();
+  endtask
+
+  task automatic test_prbs();
+    logic [31:0] status;
+    start_up(30, 4);
+    u_fast_cmd.period = 8;
+    run_crossings(200);
+    info("entering PRBS mode");
+    u_lane.prbs_allowed = 1;
+    apb_write(REG_LANE_CTRL, 1);
+    run_crossings(100);
+    apb_read(REG_STATUS, status);
+    check(status[2] == 1, "STATUS.PRBS clear in PRBS mode");
+    info("leaving PRBS mode");
+    apb_write(REG_LANE_CTRL, 0);
+    run_crossings(100);
+    apb_read(REG_STATUS, status);
+    check(status[2] == 0, "STATUS.PRBS set after leaving PRBS mode");
+    check(!u_lane.in_prbs, "lane still in PRBS mode");
+    u_lane.prbs_allowed = 0;
+    drain_events();
+    check(u_lane.prbs_segments == 1 && u_lane.prbs_blocks > 0, $sformatf(
+          "%0d PRBS segments, %0d blocks", u_lane.prbs_segments, u_lane.prbs_blocks));
+    check_counters();
+  endtask
+
+  task automatic test_reset_stalled();
+    longint unsigned blocks_before;
+    hits_mean = 4;
+    start_up(20, 2);
+    run_crossings(30);
+    u_lane.force_stall = 1;
+    u_fast_cmd.send(FC_TRIG, 5'd21);
+    run_crossings(10);
+    info("core reset behind a stalled lane");
+    fork
+      core_reset_pulse(1);
+      begin
+        repeat (2) @(posedge clk);
+        void'(u_fast_cmd.push(FC_ECR));
+      end
+    join
+    blocks_before = u_lane.blocks;
+    u_lane.force_stall = 0;
+    run_crossings(2);
+    check(u_lane.blocks > blocks_before, "no block after the core reset");
+    u_fast_cmd.send(FC_BCR);
+    u_fast_cmd.period = 6;
+    run_crossings(100);
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_big_event_stall();
+    int latency = 20;
+    allow_capacity_skip = 1;
+    hits_mean = 0;
+    drain = 2;
+    start_up(latency, 4);
+    run_crossings(10);
+    u_lane.force_stall = 1;
+
+    // Fill four crossings and trigger on them
+    u_matrix.extra_hits = 150;
+    u_matrix.extra_crossings = 4;
+    u_fast_cmd.wait_strobes(4);
+    u_fast_cmd.wait_strobes(latency - 1);
+    u_fast_cmd.send(FC_TRIG, 5'd1);
+    info("large event triggered, then empty triggers");
+    u_fast_cmd.burst_left = 60;
+    run_crossings(80);
+    u_lane.force_stall = 0;
+    run_crossings(40);
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_link_error();
+    int latency = 40;
+    allow_truncation = 1;
+    hits_mean = 0;
+    drain = 0;
+    start_up(latency, 1);
+    run_crossings(4);
+    u_matrix.extra_hits = 24;
+    u_matrix.extra_crossings = 1;
+    u_fast_cmd.wait_strobes(1);
+    run_crossings(5);
+
+    // Flip two bits of the first link word of every group
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    `TGR_LINK_WORD(0, 0) = `TGR_LINK_WORD(0, 0) ^ LINK_W'(3);
+    `TGR_LINK_WORD(1, 0) = `TGR_LINK_WORD(1, 0) ^ LINK_W'(3);
+    `TGR_LINK_WORD(2, 0) = `TGR_LINK_WORD(2, 0) ^ LINK_W'(3);
+    `TGR_LINK_WORD(3, 0) = `TGR_LINK_WORD(3, 0) ^ LINK_W'(3);
+    info("link words corrupted");
+    u_fast_cmd.wait_strobes(latency - 6);
+    u_fast_cmd.send(FC_TRIG, 5'd2);
+    run_crossings(20);
+    check(scoreboard_h.model.tally.truncated == 1, $sformatf(
+          "%0d truncated events, expected 1", scoreboard_h.model.tally.truncated));
+
+    // Traffic goes on after the error
+    hits_mean = 4;
+    u_fast_cmd.period = 10;
+    run_crossings(200);
+    drain_events();
+    check_counters();
+    begin
+      logic [31:0] value;
+      apb_read(REG_UNCORRECTABLE, value);
+      check(value >= 1, "UNCORRECTABLE did not count the link error");
+    end
+  endtask
+
+  // Every crossing triggered once while many records arrive late
+  task automatic test_late_rule();
+    hits_mean = 2;
+    drain = 40;
+    start_up(20, 4);
+    u_fast_cmd.period = 4;
+    run_crossings(crossings > 0 ? crossings : 1500);
+    drain_events();
+    check_counters();
+  endtask
+
+  // Records meeting the strobe that closes their crossing
+  task automatic test_close_edge();
+    int latency = 20;
+    int port;
+    rec_t rec;
+    logic [BCID_W-1:0] stamp;
+    hits_mean = 0;
+    start_up(latency, 1);
+    run_crossings(latency + 4);
+    for (int round = 0; round < 16; round++) begin
+      port = round % NUM_PORTS;
+
+      // Aim at the crossing that the next strobe closes and triggers
+      u_fast_cmd.wait_strobes(1);
+      stamp = u_fast_cmd.chip_bcid - BCID_W'(latency - 1);
+      void'(u_fast_cmd.push(FC_TRIG, TAG_W'(round)));
+      repeat (CROSSING_CYCLES - 1) @(posedge clk);
+      rec.addr = ADDR_W'(port * REGIONS_PER_PORT + round);
+      rec.hitmap = 8'h01;
+      rec.tot = 32'h0000_0005;
+      rec.stamp = stamp;
+      u_matrix.directed[port].push_back(rec);
+
+      // The record of the closing cycle is stored, the one after it is late
+      @(posedge clk);
+      check(fc_strobe && cg_valid[port] && cg_ready[port], $sformatf(
+            "round %0d: record not taken in the closing strobe's cycle", round));
+      rec.addr = ADDR_W'(port * REGIONS_PER_PORT + 100 + round);
+      u_matrix.directed[port].push_back(rec);
+      @(posedge clk);
+      check(cg_valid[port] && cg_ready[port], $sformatf(
+            "round %0d: record not taken in the cycle after the close", round));
+      run_crossings(3);
+    end
+    drain_events();
+    check(scoreboard_h.model.tally.late_hits == 16, $sformatf(
+          "model judged %0d records late, expected 16", scoreboard_h.model.tally.late_hits));
+    check_counters();
+  endtask
+
+  task automatic test_latency_target();
+    int worst;
+    hits_mean = 1;
+    drain = 2;
+    worst = 0;
+    start_up(16, 1);
+    for (int window = 1; window <= WIN_MAX; window++) begin
+      apb_write(REG_WINDOW, window);
+      u_fast_cmd.send(FC_BCR);
+      run_crossings(30);
+      scoreboard_h.header_latency_worst = 0;
+      for (int i = 0; i < 5; i++) begin
+        u_fast_cmd.send(FC_TRIG, TAG_W'(i));
+        u_fast_cmd.wait_strobes(20);
+      end
+      info($sformatf(
+           "WINDOW %0d: worst header latency %0d cycles", window, scoreboard_h.header_latency_worst
+           ));
+      check(scoreboard_h.header_latency_worst <= HEADER_LATENCY_LIMIT, $sformatf(
+            "WINDOW %0d header latency %0d cycles", window, scoreboard_h.header_latency_worst));
+      check(scoreboard_h.header_latency_worst > 0, "no header latency measured");
+      if (scoreboard_h.header_latency_worst > worst) worst = scoreboard_h.header_latency_worst;
+    end
+    info($sformatf("worst header latency %0d cycles, limit %0d", worst, HEADER_LATENCY_LIMIT));
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_lane_efficiency();
+    real fraction;
+    start_up(100, 4);
+    run_crossings(110);
+    u_fast_cmd.random_triggers = 1;
+    run_crossings(100);
+    u_lane.measure = 1;
+    info("building a backlog behind a stalled lane");
+    u_lane.force_stall = 1;
+    run_crossings(150);
+    u_lane.force_stall = 0;
+    run_crossings(crossings);
+    u_lane.measure = 0;
+    drain_events();
+    fraction = u_lane.waiting_blocks > 0 ?
+        real'(u_lane.waiting_event_blocks) / real'(u_lane.waiting_blocks) : 0.0;
+    info($sformatf(
+         "lane efficiency %.4f over %0d blocks with event data waiting",
+         fraction,
+         u_lane.waiting_blocks
+         ));
+    check(fraction >= 0.95, $sformatf("lane efficiency %.4f below 0.95", fraction));
+    check(scoreboard_h.model.tally.skipped == 0, $sformatf(
+          "%0d events skipped", scoreboard_h.model.tally.skipped));
+    check_counters();
+  endtask
+
+  task automatic test_hit_loss();
+    real fraction;
+    if (hits_mean > 12.0) allow_entry_loss = 1;
+    start_up(500, 4);
+    u_fast_cmd.random_triggers = 1;
+    run_crossings(crossings);
+    drain_events();
+    check_counters();
+    begin
+      logic [31:0] lost_hits;
+      logic [31:0] truncated;
+      apb_read(REG_LOST_HITS, lost_hits);
+      apb_read(REG_TRUNCATED, truncated);
+      fraction = real'(lost_hits) / real'(scoreboard_h.model.tally.records_taken);
+      info($sformatf(
+           "%0d records, %0d lost (%.5f %%), %0d events, %0d truncated",
+           scoreboard_h.model.tally.records_taken,
+           lost_hits,
+           100.0 * fraction,
+           scoreboard_h.model.tally.events,
+           truncated
+           ));
+      if (allow_entry_loss) check(fraction < 0.001, "more than 0.1 % of records lost");
+      else check(lost_hits == 0, $sformatf("%0d records lost", lost_hits));
+      check(truncated == 0, $sformatf("%0d events truncated", truncated));
+    end
+  endtask
+
+  // Pick the defaults of each test
+  function automatic void set_defaults(string name);
+    case (name)
+      "smoke", "random_init": begin
+        hits_mean = 3;
+        drain = 4;
+      end
+      "random": begin
+        trig_spacing = 20;
+        stall_percent = 20;
+        crossings = 3000;
+      end
+      "bcid_wrap": begin
+        hits_mean = 6;
+        drain = 32;
+        trig_spacing = 8;
+      end
+      "core_reset", "apb_reset": begin
+        hits_mean = 8;
+        drain = 16;
+        trig_spacing = 10;
+      end
+      "overlap_stall", "prbs": begin
+        hits_mean = 8;
+        drain = 8;
+      end
+      "latency_change": hits_mean = 8;
+      "lane_efficiency": begin
+        trig_spacing = 20;
+        crossings = 3000;
+      end
+      "hit_loss_12": crossings = 20000;
+      "hit_loss_20": begin
+        hits_mean = 20;
+        crossings = 20000;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    set_defaults(test_name);
+    read_plusargs();
+    model_h = new();
+    scoreboard_h = new(model_h);
+    scoreboard_h.monitor_allowed = 0;
+    foreach (link_word_placeholder[g, e]) link_word_placeholder[g][e] = '0;
+    info($sformatf(
+         "seed %0d, hits %.1f, drain %0d, trigger spacing %0d, stall %0d %%",
+         seed,
+         hits_mean,
+         drain,
+         trig_spacing,
+         stall_percent
+         ));
+    case (test_name)
+      "smoke", "random_init": test_smoke();
+      "random": test_random();
+      "bcid_wrap": test_bcid_wrap();
+      "core_reset": test_core_reset();
+      "apb_reset": test_apb_reset();
+      "overlap_stall": test_overlap_stall();
+      "latency_change": test_latency_change();
+      "lost_triggers": test_lost_triggers();
+      "prbs": test_prbs();
+      "reset_stalled": test_reset_stalled();
+      "big_event_stall": test_big_event_stall();
+      "link_error": test_link_error();
+      "latency_target": test_latency_target();
+      "close_edge": test_close_edge();
+      "late_rule": test_late_rule();
+      "lane_efficiency": test_lane_efficiency();
+      "hit_loss_12", "hit_loss_20": test_hit_loss();
+      default: check(0, $sformatf("unknown test %s", test_name));
+    endcase
+    end_test();
+  end
+
+endmodule
