@@ -122,8 +122,8 @@ Second review
      - Data corruption
      - Each copy is its own instance marked ``keep_hierarchy`` with its
        register marked ``keep``.
-     - ``tb_prim`` (vote and scrub in RTL). The netlist check that three
-       registers per bit remain after ``make synth`` has not been run yet.
+     - ``tb_prim`` (vote and scrub in RTL); ``make synth`` counts three
+       copies of every bit of the eight voted registers in the netlist
    * - S2
      - An uncorrectable link cuts a free list while six records and a CLOSE
        wait in the group stream. The sixth record finds no entry and blocks
@@ -171,3 +171,38 @@ Second review
      - The active values are held in voted, scrubbed triple registers like
        the programmed ones, loaded at core reset and at BCR.
      - ``tb_trig`` unit test (copy forced, vote holds)
+
+Model checks
+------------
+
+The two Murphi models of the list protocol (``make model``) found these
+cases before the list units were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Fresh entries used up, the pool empty and one entry left on the free
+       list, which is its tail. The prefetch never reads a tail's link, so
+       the entry never joins the pool. The record at the stream head waits,
+       the drop rule does not apply because the list is not empty, and the
+       close that would return entries is stuck behind it.
+     - Hang
+     - The one-entry list hands its entry to the pool without a link read
+       (same fix as S5).
+     - Both models; ``tb_alloc``; ``listpath_full_splice``
+   * - M2
+     - An append and a close of the same crossing two cycles apart. The
+       close reads the directory slot in the cycle the append writes it and
+       gets the old, empty value, and the append has already left the
+       pipeline, so nothing forwards it. The entry is lost.
+     - Data corruption
+     - The modify stage also forwards from a register holding the slot
+       written in the previous cycle.
+     - ``group_pipeline`` model; ``bucket_random``; ``listpath_close_cycle``

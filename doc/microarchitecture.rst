@@ -36,6 +36,29 @@ before it enters any stream. ``CLOSE(c)`` becomes ``DECIDE(c)`` in the bucket,
 and the bucket releases the result of ``DECIDE(c)`` only after every earlier
 link write of the group has been written to the link RAM.
 
+Free-list and directory rules
+-----------------------------
+
+The list protocol was model-checked before the list units were written
+(``model_check.rst``). The model checks settled these rules:
+
+* A free list of exactly one entry hands that entry to the prefetch pool
+  without a link read, and the list becomes empty in the same stage where a
+  splice chooses between writing ``link[free_tail]`` and loading head and
+  tail. Without this, a group whose last free entry is the list tail waits
+  for an entry that never comes, and the closes behind its stream stop.
+* The bucket's modify stage forwards from the write-back stage and also from
+  a register that holds the slot written in the previous cycle. Without the
+  second path, an append and a close of one crossing two cycles apart lose
+  the appended entry, because the close reads the slot in the cycle the
+  append writes it.
+* The prefetch issues its next link read in the cycle the previous response
+  arrives, so a group allocates one entry a cycle from its free list. A read
+  issued in the cycle an uncorrectable response arrives is squashed.
+* The link write is registered before the RAM. A read of the word in the
+  cycle the write lands is answered from the write register, so a write
+  taken in cycle ``N`` is seen by every read from cycle ``N + 1`` on.
+
 Channels
 --------
 
@@ -105,7 +128,7 @@ Splice link write (tgr_alloc to tgr_bucket, per group)
    ``o_sw_valid``, ``o_sw_entry`` (the free-list tail), ``o_sw_next`` (the
    head of the returned list), ready ``i_sw_ready``. The bucket grants the
    write port to the splice in cycles where its own pipeline writes no link.
-   The write is in the RAM at the end of the cycle it is taken.
+   A read from the cycle after the write is taken returns the new word.
 
 Data read (tgr_walk to tgr_alloc, per group)
    ``i_rd_valid``, ``i_rd_entry``, grant ``o_rd_grant``, data ``o_rd_data``

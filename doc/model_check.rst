@@ -1,0 +1,273 @@
+Model check of the list protocol
+================================
+
+Every entry of a group moves between the fresh pointer, the linked free list,
+the prefetch pool, the sublists of open crossings and the held rows without
+being copied. Only its link word in the link RAM records where it goes next.
+Two Murphi models check this list protocol at the smallest size at which its
+requests collide, beside the RTL of ``tgr_alloc``,
+``tgr_bucket``, ``tgr_expire`` and ``tgr_walk``:
+
+* ``dv/model/list_protocol.m`` models the messages among the ingress stream,
+  the allocator, the bucket, the expire and the walk, in any interleaving.
+* ``dv/model/group_pipeline.m`` models one group cycle by cycle, with the
+  directory pipeline and its forwarding, the link RAM ports, the free list,
+  the prefetch pool and the splice write.
+
+You run both with ``make model``, which calls ``dv/model/run.sh``. The script
+needs the Debian package ``rumur`` and a C compiler. It writes each verifier
+and its log to ``build/model``, compiles the C code with
+``-O2 -mcx16 -pthread``, runs it on two threads and prints one line per check
+and a final count of passed and failed checks. A missing tool, a build error,
+an error trace, a run past five minutes or a missing counterexample fails
+the target. ``make model`` is not part of CI.
+
+Protocol
+--------
+
+Both models follow the storage and ordering rules of the microarchitecture
+specification. The rules that the models depend on are the following:
+
+* The free pool of a group is the fresh pointer, a linked free list with
+  head, tail and an explicit empty state, and a prefetch pool of ``POOL``
+  entries whose links have been dealt with.
+* When the list is not empty and the pool has room, the prefetch pops one
+  entry. A list of exactly one entry (head equal to tail) hands that entry to
+  the pool with no link read, and the list becomes empty. Otherwise the
+  prefetch reads the link of the head, unless a splice write to that word is
+  pending, and the old head joins the pool when the read returns.
+* A record takes a fresh entry first, then a pool entry, and sends
+  ``APPEND(entry, crossing)`` to the bucket. If the group has no fresh entry,
+  an empty pool, an empty list and no splice waiting, the record at the head
+  of the stream is dropped and counted, so that a close behind it proceeds.
+* An append to an empty sublist sets head, tail and count with no link write.
+  Any other append writes ``link[tail] = entry``. ``DECIDE(c)`` returns head,
+  tail and count and clears the slot, and it leaves only after every earlier
+  append write of its group is in the RAM.
+* A splice is decided in the same stage as the pop. If the list is empty after
+  the pop, head and tail are loaded with no link write. Otherwise
+  ``link[free_tail] = head`` is written through the write port and the tail
+  moves. The old tail's word is pending until that write is in the RAM.
+* A walk follows a held list for exactly ``count`` entries and reads the link
+  of every entry but the last.
+
+Properties
+----------
+
+Both models check the same properties:
+
+==================  =========================================================
+Property            Check
+==================  =========================================================
+Ownership           every entry is in exactly one place: fresh, pool, free
+                    list, the appends of an open crossing (in flight or in
+                    its sublist), a close passing through the bucket, a
+                    decide result, a held row, or a splice request
+                    (invariant)
+Free list           head, tail and empty state match the entries returned to
+                    the list, and each link between them is in the RAM or in
+                    a pending splice write (invariant)
+Data and order      a decided list has the head, tail and count of the
+                    entries appended to that crossing, and a walk visits
+                    exactly those entries in append order (assertions)
+Link reads          no prefetch or walk reads a link that has not been
+                    written since its entry was last allocated, which covers
+                    a link never written since reset (error)
+Messages            a message in a state that does not expect it is an error,
+                    such as a prefetch return for an entry that is not the
+                    head, a splice of an empty list, or a release with no
+                    held row
+Progress            from every reachable state, a state with every record
+                    stored or dropped, every close decided, every list spliced
+                    back and every queue empty can be reached (liveness). A
+                    state with no way out is reported as a deadlock.
+==================  =========================================================
+
+Each model carries the appended entries of every crossing beside the design
+state, as the reference for these checks. The model clears the link of an
+entry when the entry joins the pool, because the link is rewritten before
+it is read again. This keeps the state count down, and it makes the link
+read check stricter than "written since reset".
+
+Message model
+-------------
+
+``list_protocol.m`` gives each unit its own rules, and every channel between
+units is a FIFO. Any rule that is enabled can fire next, so every ordering of
+appends, closes, decides, splices, link writes, prefetch reads and walk steps
+is explored. Append writes and splice writes wait in separate queues in front
+of the write port and are written in any order between the two queues. A
+splice write that is written immediately after its splice stands for a design
+that updates the tail and writes the link in one cycle.
+
+===================  =====  =================================================
+Size                 Value  Note
+===================  =====  =================================================
+``ENTRIES``          4      entries of the group
+``CROSSINGS``        2      directory slots. A slot opens again as a new
+                            crossing as soon as its close enters the stream.
+``POOL``             2      prefetch pool
+``STREAM_DEPTH``     2      stream of records and closes
+``QUEUE_DEPTH``      2      every other channel and write queue
+held rows, walks     1      a decided crossing is triggered only while the
+                            row is free
+===================  =====  =================================================
+
+The message model leaves out the following, so you cover them by simulation:
+more than one group and the steering between groups, the judging of late
+records, bank choice in the data RAM, record contents (the entry number
+stands for the record), more than one walk or held row, reference counts
+above one, SECDED errors and the free-list cut that follows an uncorrectable
+link, and reset in mid-operation.
+
+Cycle model
+-----------
+
+``group_pipeline.m`` has one rule, a clock cycle, whose parameters are the
+inputs of the cycle: the ingress offer (idle, a record of a crossing, or a
+close), the pool entry that the allocator picks, whether a decided crossing
+is triggered, and which requester wins the link read port when both ask. In
+each cycle:
+
+1. The write-back stage of the bucket writes the directory slot and, for an
+   append to a non-empty sublist, the link of the old tail. A ``DECIDE``
+   leaves for the expire in this stage.
+2. The modify stage takes the slot value read one cycle earlier and replaces
+   it with the result of the operation in write back, or else of the
+   operation that wrote the slot in the previous cycle, when either is on the
+   same crossing.
+3. The read stage reads the directory slot. The RAM returns the old value
+   when it is written in the same cycle.
+4. The allocator takes the head of the stream. A close is taken only while
+   the splice queue has room for every close in the pipeline, so that a
+   decide result never waits.
+5. A prefetch read issued in the previous cycle returns, the old head joins
+   the pool, and the new head can be read in the same cycle.
+6. The pop and then the splice are decided on the list after the return. A
+   splice that needs a link write waits while the previous one is still
+   pending.
+7. The pending splice write is written when the bucket writes no link in the
+   cycle.
+8. The prefetch and the walk share the link read port. A read returns the old
+   word when the word is written in the same cycle.
+
+===================  =====  =================================================
+Size                 Value  Note
+===================  =====  =================================================
+``ENTRIES``          4      entries of the group
+``CROSSINGS``        2      directory slots
+``POOL``             2      prefetch pool
+``STREAM_DEPTH``     2      stream of records and closes
+``SPLICE_DEPTH``     2      splice requests waiting at the allocator
+held rows, walks     1      the walk starts in the cycle after its decide
+===================  =====  =================================================
+
+The cycle model leaves out, in addition to the items of the message model,
+the walk credits: the walk advances in every cycle in which it gets the read
+port. It was cut down to this to finish within five minutes. An earlier run
+with walk stalls explored 1,673,350 states in 311 s. The link read arbitration is free in
+the model, so any arbiter is covered. Progress is checked as reachability, so
+neither model shows that the write port arbiter never starves a splice write
+under continuous appends. The arbiter must ensure that itself.
+
+Results
+-------
+
+Both runs below are from ``make model`` with two verifier threads on a shared
+build machine.
+
+======================  ==========  ============  ========  ======
+Check                   States      Rules fired   Time (s)  Result
+======================  ==========  ============  ========  ======
+``list_protocol``       2,472,314   9,611,914     187       pass
+``group_pipeline``      1,030,906   4,668,426     134       pass
+======================  ==========  ============  ========  ======
+
+The script also rebuilds each model with one design decision reversed (see
+below) in ``build/model`` and passes only if the verifier then finds the
+expected counterexample. Each variant stops within two seconds, after some
+thousands of states. The exact count changes from run to run because the two
+threads race.
+
+=============================  ====================  ==========================
+Check                          Constant set false    Error expected
+=============================  ====================  ==========================
+``list_protocol_tail_read``    ``TAIL_JOINS_POOL``   deadlock
+``group_pipeline_tail_read``   ``TAIL_JOINS_POOL``   deadlock
+``group_pipeline_stale_slot``  ``FORWARD_RETIRED``   decided sublist does not
+                                                     match the appends
+=============================  ====================  ==========================
+
+To confirm that the checks can fail, two faults were also tried once by
+hand on scratch copies, outside the script. With the pending-write test
+removed from the prefetch, both models report a prefetch read of a link not
+yet written. With the decide no longer waiting for the append writes, the
+message model reports a free list that no longer matches its entries.
+
+Counterexamples
+---------------
+
+Each case below is the shortest trace of its failure, from a run with one
+verifier thread. The script runs on two threads and can print a longer trace
+of the same failure.
+
+Last free entry held back
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first rule kept an entry out of the pool until its own link had been
+read, and never read the link of the free-list tail.
+
+* Start: reset, with four fresh entries.
+* Steps: records of crossings 0, 1 and 1 take entries 0, 1 and 2. Crossing 0
+  closes, is not triggered, and is spliced back, so the free list holds entry
+  0 alone as head and tail. A record of the reopened crossing 0 takes entry
+  3, and two more records fill the stream.
+* Failure: the fresh pointer is exhausted, the pool is empty and the list is
+  not empty, so the record at the head of the stream neither allocates nor
+  drops. Entry 0 is the tail, so its link is never read. The full stream
+  keeps out the close of crossing 1, which would return entries 1 and 2. No
+  rule can fire.
+
+Decision: a list of exactly one entry hands that entry to the pool with no
+link read and becomes empty. The pop is decided in the same stage as the
+splice, so a splice in that cycle sees the empty list and loads head and tail
+with no link write. The drop rule then depends only on the empty state. Both
+models find this deadlock when ``TAIL_JOINS_POOL`` is false.
+
+Stale directory slot
+~~~~~~~~~~~~~~~~~~~~
+
+The first pipeline forwarded only from the operation in write back.
+
+* Start: reset.
+* Steps: a record of crossing 0 is offered in cycle 1 and takes entry 0.
+  ``APPEND(0, c0)`` is in the read stage in cycle 3, and the close of
+  crossing 0 follows two cycles behind it. In cycle 5 the append is in write
+  back and writes the slot of crossing 0, while ``DECIDE(c0)`` reads that
+  slot and gets the old, empty value. In cycle 6 the decide is in the modify
+  stage and the append has left the pipeline.
+* Failure: the decide returns an empty list, the slot is cleared, and entry 0
+  belongs to no list. The same happens to any two operations on one crossing
+  that are two cycles apart with a different operation, or none, between
+  them.
+
+Decision: the modify stage forwards from the operation in write back and,
+failing that, from a register that holds the crossing and value written in
+the previous cycle. Every operation then sees each write that its directory
+read missed. A pipeline that modifies and writes in the same stage needs only
+that register.
+
+Running a model by hand
+-----------------------
+
+To explore a model on its own, you generate and build the verifier as the
+script does::
+
+   rumur --threads 2 --pack-state off --output build/model/list_protocol.c \
+       dv/model/list_protocol.m
+   cc -O2 -mcx16 -pthread -o build/model/list_protocol build/model/list_protocol.c
+   build/model/list_protocol
+
+An error trace lists each rule fired, with its parameters, and the state
+variables that changed. In the cycle model every step is one cycle, and the
+rule parameters are the inputs of that cycle.
