@@ -43,46 +43,52 @@ module tgr_bucket_group
   endfunction
 
   // Issue stage
-  logic [RING_SLOTS-1:0] slot_live_r;
-  logic [RING_SLOTS-1:0] slot_live_nxt;
-  logic s1_valid_r;
-  bucket_op_t s1_op_r;
-  logic s1_live_r;
-  logic s1_append_r;
+  logic       [RING_SLOTS-1:0] slot_live_r;
+  logic       [RING_SLOTS-1:0] slot_live_nxt;
+  logic                        s1_valid_r;
+  bucket_op_t                  s1_op_r;
+  logic                        s1_live_r;
+  logic                        s1_append_r;
 
   // Update stage
-  list_t dir_rd_data;
-  logic cur_live;
-  list_t cur_list;
-  list_t new_list;
-  logic append;
-  logic decide;
-  logic link_append;
+  list_t                       dir_rd_data;
+  logic                        cur_live;
+  list_t                       cur_list;
+  list_t                       new_list;
+  logic                        append;
+  logic                        decide;
+  logic                        link_append;
 
   // Forward and result registers
-  logic fwd_valid_r;
-  logic [SEQ_W-1:0] fwd_seq_r;
-  logic fwd_live_r;
-  list_t fwd_list_r;
-  logic dec_valid_r;
-  decide_t dec_r;
+  logic                        fwd_valid_r;
+  logic       [     SEQ_W-1:0] fwd_seq_r;
+  logic                        fwd_live_r;
+  list_t                       fwd_list_r;
+  logic                        dec_valid_r;
+  decide_t                     dec_r;
 
   // Link RAM ports
-  logic lnk_wr_en;
-  logic [ENTRY_W-1:0] lnk_wr_addr;
-  logic [ENTRY_W-1:0] lnk_wr_next;
-  logic [CODE_W-1:0] lnk_wr_code;
-  logic lnk_rd_en;
-  logic [ENTRY_W-1:0] lnk_rd_addr;
-  logic [CODE_W-1:0] lnk_rd_code;
-  logic splice_take;
-  logic prio_walk_r;
-  logic rsp_valid_r;
-  logic [ENTRY_W-1:0] dec_next;
-  logic dec_single;
-  logic dec_double;
-  logic corrected_r;
-  logic uncorrectable_r;
+  logic                        lnk_wr_en;
+  logic       [   ENTRY_W-1:0] lnk_wr_addr;
+  logic       [   ENTRY_W-1:0] lnk_wr_next;
+  logic       [    CODE_W-1:0] lnk_wr_code;
+  logic                        lnk_rd_en;
+  logic       [   ENTRY_W-1:0] lnk_rd_addr;
+  logic       [    CODE_W-1:0] lnk_rd_code;
+  logic       [    CODE_W-1:0] lnk_rsp_code;
+  logic                        wr_en_r;
+  logic       [   ENTRY_W-1:0] wr_addr_r;
+  logic       [    CODE_W-1:0] wr_code_r;
+  logic                        fwd_r;
+  logic       [    CODE_W-1:0] fwd_code_r;
+  logic                        splice_take;
+  logic                        prio_walk_r;
+  logic                        rsp_valid_r;
+  logic       [   ENTRY_W-1:0] dec_next;
+  logic                        dec_single;
+  logic                        dec_double;
+  logic                        corrected_r;
+  logic                        uncorrectable_r;
 
   // Read directory slot
   tgr_ram_1r1w #(
@@ -206,6 +212,28 @@ module tgr_bucket_group
       .o_code(lnk_wr_code)
   );
 
+  // Register the link write
+  // The write reaches the RAM a cycle after it is taken, to keep the directory
+  // forwarding and the encoder off the macro pins. A read of that word in the
+  // cycle the write lands is answered from the write register instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_en_r <= 1'b0;
+      fwd_r   <= 1'b0;
+    end else begin
+      wr_en_r <= lnk_wr_en;
+      fwd_r   <= lnk_rd_en && wr_en_r && (lnk_rd_addr == wr_addr_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lnk_wr_en) begin
+      wr_addr_r <= lnk_wr_addr;
+      wr_code_r <= lnk_wr_code;
+    end
+    fwd_code_r <= wr_code_r;
+  end
+
   // Share link read port
   assign o_pf_grant  = i_pf_valid && (!i_wk_valid || !prio_walk_r);
   assign o_wk_grant  = i_wk_valid && (!i_pf_valid || prio_walk_r);
@@ -234,16 +262,18 @@ module tgr_bucket_group
       .i_rd_en  (lnk_rd_en),
       .i_rd_addr(lnk_rd_addr),
       .o_rd_data(lnk_rd_code),
-      .i_wr_en  (lnk_wr_en),
-      .i_wr_addr(lnk_wr_addr),
-      .i_wr_data(lnk_wr_code)
+      .i_wr_en  (wr_en_r),
+      .i_wr_addr(wr_addr_r),
+      .i_wr_data(wr_code_r)
   );
 
   // Check and correct response
+  assign lnk_rsp_code = fwd_r ? fwd_code_r : lnk_rd_code;
+
   tgr_secded_dec #(
       .DATA_W(ENTRY_W)
   ) u_link_dec (
-      .i_code  (lnk_rd_code),
+      .i_code  (lnk_rsp_code),
       .o_data  (dec_next),
       .o_single(dec_single),
       .o_double(dec_double)
@@ -308,7 +338,9 @@ module tgr_bucket_group
   else $error("tgr_bucket_group: live list count out of range");
 
   a_response_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> !$isunknown(lnk_rd_code))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> !$isunknown(
+      lnk_rsp_code
+  ))
   else $error("tgr_bucket_group: link word read before it was written");
 `endif
 

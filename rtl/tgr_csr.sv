@@ -103,6 +103,11 @@ module tgr_csr
   logic write_ok;
   logic clear;
   logic rb_push;
+  logic setup;
+  logic read_mapped_r;
+  logic [31:0] read_value_r;
+  logic write_error_r;
+  logic readback_r;
 
   // Service queue and monitor
   logic svc_push;
@@ -165,22 +170,38 @@ module tgr_csr
       A_LANE_CTRL: range_ok = (i_pwdata[31:LANE_CTRL_W] == '0);
       A_MON_PERIOD: range_ok = (i_pwdata >= 32'd32) && (i_pwdata <= 32'd65535);
       A_COUNTER_CLEAR: range_ok = (i_pwdata == 32'd1);
-      A_READBACK: begin
-        range_ok = rb_read.readable && (i_pwdata[31:ADDR_W_APB] == '0) && !svc_full;
-      end
+      A_READBACK: range_ok = rb_read.readable && (i_pwdata[31:ADDR_W_APB] == '0);
       default: range_ok = 1'b0;
     endcase
   end
 
-  assign write_error = !apb_read.mapped || !full_strobe || !range_ok;
+  // Decode in the setup phase
+  // The address, data and strobes are stable from the setup phase on, so the
+  // read value and the error are registered there to keep the ports apart.
+  // The registers load even in reset, so that a setup phase in the last reset
+  // cycle serves an access in the first cycle after it. Only the queue room
+  // is checked in the access phase, because a monitor frame may fill the
+  // queue in between.
+  assign setup = i_psel && !i_penable;
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      read_mapped_r <= apb_read.mapped;
+      read_value_r  <= apb_read.value;
+      write_error_r <= !apb_read.mapped || !full_strobe || !range_ok;
+      readback_r    <= i_paddr == A_READBACK;
+    end
+  end
+
+  assign write_error = write_error_r || (readback_r && svc_full);
   assign write_ok = write && !write_error;
   assign clear = write_ok && (i_paddr == A_COUNTER_CLEAR);
   assign rb_push = write_ok && (i_paddr == A_READBACK);
 
   // Answer the transfer
   assign o_pready = i_presetn;
-  assign o_pslverr = access && (i_pwrite ? write_error : !apb_read.mapped);
-  assign o_prdata = (access && !i_pwrite) ? apb_read.value : 32'd0;
+  assign o_pslverr = access && (i_pwrite ? write_error : !read_mapped_r);
+  assign o_prdata = (access && !i_pwrite) ? read_value_r : 32'd0;
 
   // Hold the configuration in voted copies
   tgr_tmr_reg #(
