@@ -4,7 +4,7 @@ Top-level test plan
 The top-level testbench drives ``tgr_top`` through its ports only and checks
 every output against one transaction-level reference model written from the
 interface specification. You run each test from the same build, selected with
-``+test=NAME``. The test list is ``dv/tests_top.list``.
+``+test=NAME``. The test list is ``dv/tests.list``.
 
 Testbench
 ---------
@@ -134,10 +134,53 @@ close_edge         Records taken in the cycle of the strobe that closes their
                    are late.
 late_rule          Every crossing covered by one trigger while a third of the
                    records arrive after their crossing has closed.
+single_error       One bit flipped in the first link word of group 0 under a
+                   stored crossing of 24 records. The event is served with
+                   all 24 hits, not truncated, with the corrected flag in its
+                   trailer. CORRECTED reads 1 and no later event is flagged.
+counters_clear     COUNTER_CLEAR after traffic with late records and skipped
+                   triggers returns every counter to 0. Clears issued while
+                   late records are counted in almost every cycle leave only
+                   the records counted after the clear (see Known limits).
+                   Unaligned reads and writes answer ``o_pslverr``, and
+                   READBACK and COUNTER_CLEAR read 0 without error. One
+                   READBACK of every readable register arrives as a readback
+                   frame with the value read over APB. With the lane stalled
+                   four READBACK writes are taken and the fifth answers
+                   ``o_pslverr``, and the four frames arrive after release.
+monitor            LANE_CTRL.MONITOR with MON_PERIOD 32 during traffic and
+                   while quiet. Frames start at LOST_HITS, cycle through the
+                   counter addresses in order, come 28 to 36 blocks apart,
+                   never go down, and while quiet equal the APB reads. Events
+                   stay exact, and no frame follows once monitoring is off.
+cal_trigger        16 calibration triggers with random CAL_DELAY in the
+                   window, random CAL_TAG and WINDOW 1 to 4. A second CAL
+                   while armed and a CAL_TAG write after the CAL change
+                   nothing. The firing strobe carries NOP, TRIG (TRIG event
+                   first, same BCID and window), CAL (ignored) or ECR
+                   (calibration event with L1ID 0). Events are compared with
+                   the script as well as with the model.
+ecr_l1id           A script of about 400 strobes with TRIG, ECR and NOP,
+                   including ECR right after TRIG, two ECRs in a row and TRIG
+                   right after ECR. Every header carries the L1ID counted by
+                   the test from the script.
+scrub              One copy of LATENCY upset for one cycle, once in a quiet
+                   cycle and once in the cycle of a BCR strobe that loads a
+                   new LATENCY. The copy is repaired, LATENCY reads the
+                   programmed value, SCRUBBED counts each upset once, and the
+                   events follow the programmed LATENCY.
+flist_error        Two bits flipped in the first 128 link words of every group
+                   while the list of an untriggered crossing of 200 records
+                   waits on the free list and nothing allocates. With traffic
+                   STATUS.FLIST_ERR is set and stays set, LEAKED and
+                   UNCORRECTABLE count, no event is truncated, and every
+                   record missing from an event is counted in LOST_HITS and
+                   not in LATE_HITS. COUNTER_CLEAR clears STATUS.FLIST_ERR.
 =================  ===========================================================
 
 The hit-loss tests run 20,000 crossings by default. For the full figure of the
-requirements you pass ``+crossings=200000`` and three seeds.
+requirements you pass ``+crossings=200000`` and three seeds, for example
+``+test=hit_loss_12 +crossings=200000 +verilator+seed+31``.
 
 Checks on every test
 --------------------
@@ -178,11 +221,21 @@ Trigger lost with the skip queue full                  lost_triggers
 Close schedule kept for the old values after a BCR     latency_change
 Two BCRs 20 crossings apart                            bcid_wrap
 Stamp resolved in an older epoch                       bcid_wrap, random
-Calibration trigger and TRIG on one strobe             smoke
-CAL while a calibration trigger is armed               smoke
-Readback frame                                         smoke
+Calibration trigger and TRIG on one strobe             smoke, cal_trigger
+CAL while a calibration trigger is armed               smoke, cal_trigger
+Readback frame                                         smoke, counters_clear
 Every group out of entries                             not reached
+Single-bit link error corrected in a walk              single_error
 Uncorrectable link error in a walk                     link_error
+Uncorrectable link error in a free list                flist_error
+COUNTER_CLEAR while counters increment                 counters_clear
+READBACK refused with four frames queued               counters_clear
+Readback frame of every readable register              counters_clear
+Monitor frames cycling through the counters            monitor
+CAL on the strobe where the calibration trigger fires  cal_trigger
+ECR on the strobe where the calibration trigger fires  cal_trigger
+ECR directly before and after a TRIG                   ecr_l1id
+Configuration copy repaired, also on a BCR strobe      scrub
 PRBS mode entered and left                             prbs
 First block after a core reset                         every test
 =====================================================  ======================
@@ -202,6 +255,19 @@ Each test prints the model's cover counts at its end (records stored at the
 close, records late one cycle after it, skips by cause, lost triggers,
 old-schedule closes, calibration triggers meeting a TRIG, readback frames).
 They are not yet collected into a coverage database.
+
+The single_error, flist_error and scrub tests write into the design through
+the hierarchical paths of ``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD`` and
+``TGR_LATENCY_COPY0``). The upset of scrub is a value written into the copy
+for one cycle, not a ``force``, so that exactly one repair is expected.
+
+The specification gives no latency between an event at a port and its count,
+and a clear that wins over an increment of the same cycle cannot be told
+apart at the ports from an increment that lands one cycle later. The
+counters_clear test therefore bounds each reading after a clear by the late
+records taken from 32 cycles before the clear to the read, and by those taken
+from the clear to 32 cycles before the read. A clear that an increment
+blocks, or that leaves the old count, fails the bound.
 
 The first block after PRBS mode cannot be decoded, because the receiver's
 descrambler has only PRBS history. The testbench checks that it is a control

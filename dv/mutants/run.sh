@@ -32,5 +32,20 @@ if ! command -v verilator > /dev/null; then
 fi
 
 mkdir -p build/mutants
+
+# Prove the survivors marked equivalent
+for proof in dv/mutants/equivalent/*.eqy; do
+  [ -e "$proof" ] || continue
+  name=$(basename "$proof" .eqy)
+  echo "mutants: proving $name equivalent with eqy"
+  rm -rf "build/mutants/eqy/$name"
+  mkdir -p build/mutants/eqy
+  if ! (cd build/mutants/eqy && eqy -f "../../../$proof" > "$name.log" 2>&1); then
+    echo "mutants: equivalence proof of $name failed, log build/mutants/eqy/$name.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
 echo "mutants: table $table, units '${units:-all}', $jobs jobs"
 exec python3 dv/mutants/apply.py --table "$table" --units "$units" --jobs "$jobs"

@@ -1,0 +1,14 @@
++define+TGR_SMALL
+rtl/tgr_pkg.sv
+rtl/prim/tgr_fifo.sv
+rtl/prim/tgr_secded_enc.sv
+rtl/prim/tgr_secded_dec.sv
+rtl/prim/tgr_ram_1rw.sv
+rtl/prim/tgr_ram_1r1w.sv
+rtl/tgr_alloc_group.sv
+rtl/tgr_alloc.sv
+rtl/tgr_bucket_group.sv
+rtl/tgr_bucket.sv
+rtl/tgr_expire.sv
+formal/tgr_formal_listpath.sv
+dv/formal_sim/tb_formal_sim.sv

@@ -1,0 +1,88 @@
+# List-path proofs and their simulation twins
+
+ROOT := ..
+BUILD := $(ROOT)/build/formal
+SIM_DIR := $(BUILD)/sim
+PROPERTIES := conservation free_count single_alloc reuse
+SIM_SEEDS := 1 2 3 4 5 6 7 8
+SIM_CYCLES := 20000
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -O1 --build-jobs 1 -CFLAGS -O1
+
+SOURCES := listpath.sby files.f tgr_formal_listpath.sv $(wildcard $(ROOT)/rtl/*.sv) \
+  $(wildcard $(ROOT)/rtl/prim/*.sv)
+RESULTS := $(foreach p,$(PROPERTIES),$(BUILD)/$(p).result) $(BUILD)/sva_twins.result
+
+.PHONY: all clean
+
+# Run every check, then count results
+all:
+	@mkdir -p $(BUILD)
+	@rm -f $(RESULTS)
+	@echo "formal: $(words $(PROPERTIES)) sby tasks and the Verilator twins, logs in build/formal"
+	@$(MAKE) --no-print-directory -k -j2 $(RESULTS) || true
+	@passed=0; failed=0; \
+	for result in $(RESULTS); do \
+	  if [ -f $$result ]; then \
+	    line=$$(cat $$result); \
+	  else \
+	    line="FAIL  $$(basename $$result .result)  no result"; \
+	  fi; \
+	  echo "formal: $$line"; \
+	  case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Prove one property
+# A task that ends without a status, or with an undecided one, is a failure.
+$(BUILD)/%.result: $(SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting $*"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/$* listpath.sby $* > $(BUILD)/$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	mode=$$(sed -n 's/^$*: mode //p' listpath.sby); \
+	depth=$$(sed -n 's/^$*: depth //p' listpath.sby); \
+	engine=$$(sed -n 's/^$*: \(smtbmc\|abc\|btor\) /\1 /p' listpath.sby); \
+	status=$$(cut -d' ' -f1 $(BUILD)/$*/status 2>/dev/null); \
+	detail="$$mode depth $$depth, $$engine, $$seconds s"; \
+	if [ "$$status" = PASS ]; then \
+	  echo "PASS  $*  $$detail" > $@; \
+	else \
+	  where=$$(grep -m1 -o "Assert failed in .*\|Unreached cover statement.*" $(BUILD)/$*/logfile.txt 2>/dev/null); \
+	  echo "FAIL  $*  $$detail, status $${status:-none} $$where, see build/formal/$*" > $@; \
+	fi; \
+	echo "formal: finished $* ($${status:-no status}, $$seconds s)"
+
+# Run the concurrent twins in Verilator
+$(BUILD)/sva_twins.result: $(SOURCES) $(ROOT)/dv/formal_sim/tb_formal_sim.sv \
+  $(ROOT)/dv/formal_sim/tb_formal_sim.f
+	@mkdir -p $(SIM_DIR)
+	@echo "formal: building the Verilator twins"
+	@start=$$(date +%s); \
+	if ! (cd $(ROOT) && verilator $(SIM_FLAGS) --top-module tb_formal_sim \
+	      -f dv/formal_sim/tb_formal_sim.f --Mdir build/formal/sim/obj -o tb_formal_sim) \
+	      > $(SIM_DIR)/build.log 2>&1; then \
+	  echo "FAIL  sva_twins  Verilator build failed, see build/formal/sim/build.log" > $@; \
+	  exit 0; \
+	fi; \
+	failed=""; \
+	for seed in $(SIM_SEEDS); do \
+	  echo "formal: twins seed $$seed"; \
+	  if ! $(SIM_DIR)/obj/tb_formal_sim +seed=$$seed +cycles=$(SIM_CYCLES) \
+	       > $(SIM_DIR)/seed_$$seed.log 2>&1 || \
+	     ! grep -q "tb_formal_sim: PASS" $(SIM_DIR)/seed_$$seed.log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	detail="verilator, $(words $(SIM_SEEDS)) seeds of $(SIM_CYCLES) cycles, $$seconds s"; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS  sva_twins  $$detail" > $@; \
+	else \
+	  echo "FAIL  sva_twins  $$detail, failing seeds$$failed, see build/formal/sim" > $@; \
+	fi
+
+clean:
+	rm -rf $(BUILD)

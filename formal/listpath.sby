@@ -1,0 +1,47 @@
+[tasks]
+conservation
+free_count
+single_alloc
+reuse
+
+[options]
+conservation: mode bmc
+conservation: depth 12
+free_count: mode bmc
+free_count: depth 16
+single_alloc: mode bmc
+single_alloc: depth 17
+reuse: mode cover
+reuse: depth 14
+multiclock off
+timeout 480
+
+[engines]
+conservation: smtbmc bitwuzla
+free_count: smtbmc bitwuzla
+single_alloc: smtbmc bitwuzla
+reuse: smtbmc bitwuzla
+
+[script]
+conservation: read_slang -D TGR_SMALL -D FORMAL -D CHECK_CONSERVATION -f files.f --top tgr_formal_listpath
+free_count: read_slang -D TGR_SMALL -D FORMAL -D CHECK_FREE_COUNT -f files.f --top tgr_formal_listpath
+single_alloc: read_slang -D TGR_SMALL -D FORMAL -D CHECK_SINGLE_ALLOC -f files.f --top tgr_formal_listpath
+reuse: read_slang -D TGR_SMALL -D FORMAL -D CHECK_REUSE -f files.f --top tgr_formal_listpath
+prep -top tgr_formal_listpath
+memory_map
+opt -fast
+
+[files]
+files.f
+../rtl/tgr_pkg.sv
+../rtl/prim/tgr_fifo.sv
+../rtl/prim/tgr_secded_enc.sv
+../rtl/prim/tgr_secded_dec.sv
+../rtl/prim/tgr_ram_1rw.sv
+../rtl/prim/tgr_ram_1r1w.sv
+../rtl/tgr_alloc_group.sv
+../rtl/tgr_alloc.sv
+../rtl/tgr_bucket_group.sv
+../rtl/tgr_bucket.sv
+../rtl/tgr_expire.sv
+tgr_formal_listpath.sv

@@ -1,0 +1,140 @@
+# Tangara-ROC synthesis and layout
+
+SHELL := bash
+
+REPO := $(abspath ..)
+BUILD := $(REPO)/build/syn
+NUM_CORES ?= 4
+
+UNITS := tgr_ingress tgr_alloc tgr_bucket tgr_expire tgr_trig \
+         tgr_walk tgr_evb tgr_enc tgr_lane tgr_csr
+# Units built at the reduced size
+# Every unit synthesizes to fewer than 40,000 cells at full size, so the
+# list is empty.
+SMALL_UNITS ?=
+FLOOR_UNIT ?= tgr_lane
+
+# Run the flow for one design: $(1) name, $(2) size, $(3) flow targets
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES) \
+  DESIGN_NAME=$(1) TGR_SIZE=$(2) WORK_HOME=$(BUILD)/$(1) \
+  LOG_DIR=$(BUILD)/$(1)/logs REPORTS_DIR=$(BUILD)/$(1)/reports \
+  RESULTS_DIR=$(BUILD)/$(1)/results OBJECTS_DIR=$(BUILD)/$(1)/objects $(3)
+
+TOP_DIR := $(BUILD)/tgr_top
+NETLIST := $(TOP_DIR)/results/1_2_yosys.v
+
+.PHONY: check-flow synth synth-run synth-timing tmr gl pnr unit-synth floorplan clean
+
+# Refuse to run without the flow and its tools
+check-flow:
+	@test -n "$(FLOW_HOME)" || { echo "flow: FLOW_HOME is not set"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "flow: no Makefile in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
+	@for tool in yosys openroad iverilog; do \
+	  command -v $$tool >/dev/null || { echo "flow: $$tool is not on PATH"; exit 1; }; \
+	done
+
+# Synthesize the full-size top and time it at the slow corner
+synth:
+	$(MAKE) synth-run
+	$(MAKE) synth-timing
+	$(MAKE) tmr
+	@echo "synth: done, reports in $(TOP_DIR)/reports"
+
+synth-run: check-flow
+	@echo "synth: tgr_top at full size, log in $(TOP_DIR)/logs"
+	$(call ORFS,tgr_top,full,synth)
+
+define SYNTH_TIMING_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+puts "cells: [llength [get_cells -hierarchical *]]"
+puts "macros: [llength [get_cells -hierarchical -filter {ref_name =~ fake*}]]"
+report_design_area
+report_worst_slack -max
+report_tns
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
+report_checks -path_delay max -group_path_count 3 -fields {fanout net}
+puts "Estimate after gate sizing without placement"
+repair_design
+report_worst_slack -max
+report_tns
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
+report_checks -path_delay max -group_path_count 1 -fields {fanout net}
+endef
+
+synth-timing: check-flow
+	@test -f $(NETLIST) || { echo "synth: $(NETLIST) is missing"; exit 1; }
+	$(file >$(TOP_DIR)/synth_timing.tcl,$(SYNTH_TIMING_TCL))
+	$(call ORFS,tgr_top,full,run RUN_SCRIPT=$(TOP_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing)
+	grep -v -e "STA-1111" -e "STA-1140" -e "^read_liberty" $(TOP_DIR)/logs/synth_timing.log > $(TOP_DIR)/reports/synth_timing.rpt
+	@grep -E "^(cells|macros|worst slack|tns)" $(TOP_DIR)/reports/synth_timing.rpt
+	@test $$(grep -c "^worst slack max" $(TOP_DIR)/reports/synth_timing.rpt) -eq 2 || \
+	  { echo "synth: timing report is incomplete"; exit 1; }
+
+# Count the flops of every voted register copy
+# Every tgr_tmr_reg must keep three copy modules with one flop per bit.
+define TMR_AWK
+/^module .tgr_tmr_copy/ { name = $$2; sub(/^\\/, "", name); inside = 1; flops[name] = 0; width[name] = 1; next }
+inside && /^ *input .*i_value;/ { if (match($$0, /\[[0-9]+:0\]/)) width[name] = substr($$0, RSTART + 1, RLENGTH - 4) + 1 }
+inside && /^ *DFF/ { flops[name]++ }
+inside && /^endmodule/ { inside = 0 }
+END {
+  for (name in flops) {
+    reg = name; sub(/\.u_copy[0-2]$$/, "", reg); sub(/^tgr_tmr_copy[$$]/, "", reg); copies[reg]++; bits[reg] = width[name]
+    if (flops[name] != width[name]) bad[reg] = 1
+    total[reg] += flops[name]
+  }
+  for (reg in copies) {
+    ok = (copies[reg] == 3 && !(reg in bad)); if (!ok) fails++
+    printf "%-40s %d bits, %d copies, %d flops %s\n", reg, bits[reg], copies[reg], total[reg], ok ? "ok" : "FAILED"
+  }
+  if (length(copies) == 0) { print "tmr: no tgr_tmr_copy module found"; fails++ }
+  print (fails ? "tmr: failed" : "tmr: passed")
+}
+endef
+export TMR_AWK
+
+tmr:
+	@test -f $(NETLIST) || { echo "tmr: $(NETLIST) is missing"; exit 1; }
+	@awk -f - $(NETLIST) > $(TOP_DIR)/reports/tmr_check.txt <<< "$$TMR_AWK"
+	@cat $(TOP_DIR)/reports/tmr_check.txt
+	@grep -q "^tmr: passed" $(TOP_DIR)/reports/tmr_check.txt
+
+# Simulate the synthesized netlist from unknown state
+gl: check-flow
+	bash gl_check.sh
+
+# Take every unit through the flow to a routed block
+# A unit fails on a router violation or on a negative setup or hold slack
+# at either corner in its metrics.
+pnr: check-flow
+	@for unit in $(UNITS); do \
+	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
+	  echo "pnr: $$unit at $$size size, log in $(BUILD)/$$unit/logs"; \
+	  $(call ORFS,$$unit,$$size,finish) || exit 1; \
+	  metrics="$(BUILD)/$$unit/logs/6_report.json $(BUILD)/$$unit/logs/5_2_route.json"; \
+	  for file in $$metrics; do test -f $$file || { echo "pnr: $$file is missing"; exit 1; }; done; \
+	  if grep -hE '"[a-z_]+__timing__(setup|hold)__ws[^"]*": *-[0-9]' $$metrics; then \
+	    echo "pnr: $$unit has negative slack"; exit 1; fi; \
+	  if grep -hE '"[a-z_]+__route__drc_errors[^"]*": *[1-9]' $$metrics; then \
+	    echo "pnr: $$unit has router violations"; exit 1; fi; \
+	  echo "pnr: $$unit passed"; \
+	done
+
+# Synthesize every unit alone and list its cells and macros
+unit-synth: check-flow
+	@mkdir -p $(BUILD)
+	@for unit in $(UNITS); do \
+	  $(call ORFS,$$unit,full,synth) > $(BUILD)/$$unit.synth.out 2>&1 || { echo "unit-synth: $$unit failed"; exit 1; }; \
+	  stat=$(BUILD)/$$unit/reports/synth_stat.txt; \
+	  echo "unit-synth: $$unit $$(grep -E ' cells$$' $$stat | tail -1 | awk '{print $$1}') cells," \
+	    "$$(grep -E '^ +[0-9]+ .*fake' $$stat | awk '{n += $$1} END {print n + 0}') macros"; \
+	done
+
+# Start the smallest unit through floorplan only
+floorplan: check-flow
+	$(call ORFS,$(FLOOR_UNIT),full,floorplan)
+
+clean:
+	rm -rf $(BUILD)
