@@ -354,7 +354,10 @@ Address  Name            Type  Reset        Meaning
 0x048    TRIG_LOST       RO    0            triggers lost
 0x04C    SKIPPED         RO    0            skipped triggers
 0x050    EVENTS          RO    0            trailers sent to the encoder
-0x054    CORRECTED       RO    0            single-bit link errors corrected
+0x054    CORRECTED       RO    0            link reads with one bit
+                                            corrected (the word is not
+                                            rewritten, so a later read of
+                                            it counts again)
 0x058    UNCORRECTABLE   RO    0            uncorrectable link words read
 0x05C    LEAKED          RO    0            entries lost to uncorrectable
                                             links

@@ -172,7 +172,7 @@ scrub              One copy of LATENCY upset for one cycle, once in a quiet
 flist_error        Two bits flipped in the first 128 link words of every group
                    while the list of an untriggered crossing of 200 records
                    waits on the free list and nothing allocates. With traffic
-                   STATUS.FLIST_ERR is set and stays set, LEAKED and
+                   resumed STATUS.FLIST_ERR is set and stays set, LEAKED and
                    UNCORRECTABLE count, no event is truncated, and every
                    record missing from an event is counted in LOST_HITS and
                    not in LATE_HITS. COUNTER_CLEAR clears STATUS.FLIST_ERR.

@@ -62,6 +62,8 @@ package tb_model_pkg;
     longint unsigned skip_closed;
     longint unsigned old_schedule;
     longint unsigned cal_with_trig;
+    longint unsigned cal_on_fire;
+    longint unsigned cal_ignored;
     longint unsigned capacity_skip;
     longint unsigned lost;
   } points_t;
@@ -332,6 +334,7 @@ package tb_model_pkg;
       int close_age;
       int new_latency;
       int new_window;
+      bit was_armed;
       seq++;
 
       // Advance the crossing counters
@@ -365,13 +368,18 @@ package tb_model_pkg;
       end
 
       // Take the triggers of this strobe
+      // A CAL on the firing strobe still sees the trigger armed, so sample
+      // the armed state before the calibration trigger fires.
+      was_armed = cal_armed;
       if (cmd == FC_TRIG) trigger(tag, 0);
       if (cal_armed && seq == cal_fire_seq) begin
         if (cmd == FC_TRIG) points.cal_with_trig++;
+        if (cmd == FC_CAL) points.cal_on_fire++;
         cal_armed = 0;
         trigger(cal_tag_armed, 1);
       end
-      if (cmd == FC_CAL && !cal_armed) begin
+      if (cmd == FC_CAL && was_armed) points.cal_ignored++;
+      if (cmd == FC_CAL && !was_armed) begin
         cal_armed = 1;
         cal_fire_seq = seq + prog_cal_delay;
         cal_tag_armed = TAG_W'(prog_cal_tag);

@@ -16,6 +16,19 @@ package tb_scoreboard_pkg;
     longint unsigned readback_frames;
     bit monitor_allowed;
 
+    // Logs kept for directed tests
+    typedef struct {
+      logic [15:0] addr;
+      logic [31:0] value;
+      longint unsigned cycle;
+    } service_seen_t;
+
+    bit keep_events;
+    tb_lane_event event_log[$];
+    service_seen_t monitor_log[$];
+    longint unsigned corrected_events;
+    longint unsigned truncated_events;
+
     function new(tb_model model);
       this.model = model;
       header_latency_worst = 0;
@@ -182,6 +195,9 @@ package tb_scoreboard_pkg;
       end
       if (event_seen.truncated) model.tally.truncated++;
       model.tally.events++;
+      if (event_seen.truncated) truncated_events++;
+      if (event_seen.corrected) corrected_events++;
+      if (keep_events) event_log.push_back(event_seen);
 
       // Header latency
       latency = int'(event_seen.header_cycle - trig.strobe_cycle);
@@ -207,6 +223,7 @@ package tb_scoreboard_pkg;
         end
       end else if (kind == SVC_MONITOR) begin
         monitor_frames++;
+        monitor_log.push_back('{addr: addr, value: value, cycle: cycle});
         check(monitor_allowed, "monitor frame while monitoring is off");
         check(addr >= REG_LOST_HITS && addr <= REG_SCRUBBED && addr[1:0] == 0, $sformatf(
               "monitor frame of address 0x%03h", addr));

@@ -176,6 +176,60 @@ module tb_top;
 
   // Slack on counters that move inside the design before the lane shows them
   int counter_slack = 0;
+
+  // Upsets injected into configuration copies
+  int scrubs_expected = 0;
+
+  // Counters in address order
+  localparam logic [11:0] COUNTER_REGS[10] = '{
+      REG_LOST_HITS,
+      REG_LATE_HITS,
+      REG_TRIG_LOST,
+      REG_SKIPPED,
+      REG_EVENTS,
+      REG_CORRECTED,
+      REG_UNCORRECTABLE,
+      REG_LEAKED,
+      REG_TRUNCATED,
+      REG_SCRUBBED
+  };
+
+  localparam logic [11:0] READABLE_REGS[18] = '{
+      REG_ID,
+      REG_STATUS,
+      REG_LATENCY,
+      REG_WINDOW,
+      REG_CAL_DELAY,
+      REG_CAL_TAG,
+      REG_LANE_CTRL,
+      REG_MON_PERIOD,
+      REG_LOST_HITS,
+      REG_LATE_HITS,
+      REG_TRIG_LOST,
+      REG_SKIPPED,
+      REG_EVENTS,
+      REG_CORRECTED,
+      REG_UNCORRECTABLE,
+      REG_LEAKED,
+      REG_TRUNCATED,
+      REG_SCRUBBED
+  };
+
+  // Late records taken up to each cycle
+  // The specification gives no counter latency, so bounds assume up to
+  // COUNTER_LAG cycles between taking a record and its count.
+  localparam int COUNTER_LAG = 32;
+  localparam int HISTORY = 1024;
+  longint unsigned late_history[HISTORY];
+
+  always @(negedge clk) begin
+    if (scoreboard_h != null) late_history[cycle%HISTORY] = scoreboard_h.model.late_total;
+  end
+
+  function automatic longint late_at(longint at);
+    if (at < 0) return 0;
+    return longint'(late_history[at%HISTORY]);
+  endfunction
   bit counters_checked = 0;
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
@@ -351,7 +405,8 @@ module tb_top;
       check(leaked == 0, "LEAKED not zero without injected errors");
       check(status[1] == 0, "STATUS.FLIST_ERR set without injected errors");
     end
-    check(scrubbed == 0, "SCRUBBED not zero without upsets");
+    check(scrubbed == scrubs_expected, $sformatf(
+          "SCRUBBED reads %0d, expected %0d", scrubbed, scrubs_expected));
     counters_checked = 1;
   endtask
 
@@ -399,6 +454,13 @@ module tb_top;
          model_h.points.old_schedule,
          model_h.points.cal_with_trig,
          scoreboard_h.readback_frames
+         ));
+    info($sformatf(
+         "cover: CAL ignored %0d, monitor frames %0d, corrected events %0d, truncated events %0d",
+         model_h.points.cal_ignored,
+         scoreboard_h.monitor_frames,
+         scoreboard_h.corrected_events,
+         scoreboard_h.truncated_events
          ));
     $display("%s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "%s failed", test_name);
@@ -722,6 +784,9 @@ module tb_top;
     drain = 0;
     start_up(latency, 1);
     run_crossings(4);
+
+    // Arm the matrix away from the strobe edge so the next strobe takes it
+    @(negedge clk);
     u_matrix.extra_hits = 24;
     u_matrix.extra_crossings = 1;
     u_fast_cmd.wait_strobes(1);
@@ -889,6 +954,613 @@ module tb_top;
     end
   endtask
 
+  // Flip one link bit under a stored crossing and trigger on it
+  task automatic test_single_error();
+    int latency = 40;
+    logic [31:0] value;
+    tb_lane_event seen;
+    allow_corrected = 1;
+    hits_mean = 0;
+    drain = 0;
+    scoreboard_h.keep_events = 1;
+    start_up(latency, 1);
+    run_crossings(4);
+
+    // Arm the matrix away from the strobe edge so the next strobe takes it
+    @(negedge clk);
+    u_matrix.extra_hits = 24;
+    u_matrix.extra_crossings = 1;
+    u_fast_cmd.wait_strobes(1);
+    run_crossings(5);
+
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    `TGR_LINK_WORD(0, 0) = `TGR_LINK_WORD(0, 0) ^ LINK_W'(1 << 5);
+    info("one bit flipped in link word 0 of group 0");
+    read_expect(REG_CORRECTED, 0, 0);
+    u_fast_cmd.wait_strobes(latency - 6);
+    u_fast_cmd.send(FC_TRIG, 5'd9);
+    run_crossings(20);
+
+    // Check the one event
+    check(scoreboard_h.event_log.size() == 1, $sformatf(
+          "%0d events after one trigger", scoreboard_h.event_log.size()));
+    if (scoreboard_h.event_log.size() > 0) begin
+      seen = scoreboard_h.event_log[0];
+      check(!seen.skipped && !seen.truncated, $sformatf(
+            "event skipped %0d truncated %0d", seen.skipped, seen.truncated));
+      check(seen.corrected, "trailer corrected flag clear after a single-bit link error");
+      check(seen.hit_count == 24, $sformatf("event carries %0d hits, expected 24", seen.hit_count
+            ));
+    end
+    // The word is not rewritten, so the free-list prefetch may read and count
+    // it once more after the walk
+    apb_read(REG_CORRECTED, value);
+    check(value >= 1 && value <= 2, $sformatf("CORRECTED reads %0d, expected 1 or 2", value));
+
+    // Traffic goes on after the error
+    hits_mean = 4;
+    u_fast_cmd.period = 10;
+    run_crossings(200);
+    drain_events();
+    check_counters();
+    check(scoreboard_h.corrected_events == 1, $sformatf(
+          "%0d events flagged corrected, expected 1", scoreboard_h.corrected_events));
+    check(scoreboard_h.truncated_events == 0, $sformatf(
+          "%0d events truncated", scoreboard_h.truncated_events));
+    apb_read(REG_CORRECTED, value);
+    check(value >= 1 && value <= 2, $sformatf("CORRECTED reads %0d at the end, expected 1 or 2",
+                                              value));
+  endtask
+
+  // Read one register and expect an error or not
+  task automatic read_expect(logic [11:0] addr, bit error_expected, logic [31:0] value_expected);
+    logic [31:0] value;
+    bit error;
+    u_apb.read(addr, value, error);
+    check(error == error_expected, $sformatf(
+          "read of 0x%03h answered error %0d, expected %0d", addr, error, error_expected));
+    if (!error_expected) begin
+      check(value == value_expected, $sformatf(
+            "read of 0x%03h returned 0x%08h, expected 0x%08h", addr, value, value_expected));
+    end
+  endtask
+
+  // Wait until every queued readback frame has been received
+  task automatic wait_readbacks(int limit);
+    int waited = 0;
+    while (scoreboard_h.model.readbacks.size() > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(scoreboard_h.model.readbacks.size() == 0, $sformatf(
+          "%0d readback frames missing after %0d cycles",
+          scoreboard_h.model.readbacks.size(),
+          limit
+          ));
+  endtask
+
+  task automatic test_counters_clear();
+    logic [31:0] value;
+    logic [31:0] previous_value;
+    bit error;
+    longint clear_cycle;
+    longint read_cycle;
+    longint low;
+    longint high;
+    logic [11:0] target;
+    longint unsigned frames_before;
+    hits_mean = 6;
+    drain = 40;
+    start_up(20, 1);
+
+    // Skip a trigger whose window lies before the synchronization
+    u_fast_cmd.send(FC_TRIG, 5'd1);
+    u_fast_cmd.period = 5;
+    run_crossings(200);
+    drain_events();
+    check_counters();
+    apb_read(REG_LATE_HITS, value);
+    check(value > 0, "no late records before the clear");
+    apb_read(REG_SKIPPED, value);
+    check(value > 0, "no skipped trigger before the clear");
+    apb_read(REG_EVENTS, value);
+    check(value > 0, "no event before the clear");
+
+    // Clear with nothing moving
+    info("COUNTER_CLEAR at a quiet time");
+    apb_write(REG_COUNTER_CLEAR, 1);
+    foreach (COUNTER_REGS[i]) read_expect(COUNTER_REGS[i], 0, 0);
+
+    // Clear while late records count in almost every cycle
+    info("COUNTER_CLEAR against a stream of late records");
+    hits_mean = 36;
+    u_matrix.fixed_drain = 30;
+    u_matrix.enable = 1;
+    run_crossings(40);
+    for (int round = 0; round < 8; round++) begin
+      target = round % 2 == 0 ? REG_LATE_HITS : REG_LOST_HITS;
+      repeat (urange(0, 11)) @(negedge clk);
+      apb_read(target, previous_value);
+      apb_write(REG_COUNTER_CLEAR, 1);
+      clear_cycle = longint'(cycle) - 1;
+      repeat (urange(40, 80)) @(negedge clk);
+      apb_read(target, value);
+      read_cycle = longint'(cycle) - 1;
+      high = longint'(scoreboard_h.model.late_total) - late_at(clear_cycle - COUNTER_LAG - 2);
+      low = late_at(read_cycle - COUNTER_LAG - 2) - late_at(clear_cycle + 2);
+      if (verbose || round == 0) begin
+        info($sformatf(
+             "0x%03h read %0d before the clear, %0d after it, bounds %0d to %0d",
+             target,
+             previous_value,
+             value,
+             low,
+             high
+             ));
+      end
+      check(longint'(value) >= low && longint'(value) <= high, $sformatf(
+            "0x%03h reads %0d %0d cycles after COUNTER_CLEAR, expected %0d to %0d",
+            target,
+            value,
+            read_cycle - clear_cycle,
+            low,
+            high
+            ));
+    end
+    u_matrix.enable = 0;
+    u_matrix.fixed_drain = -1;
+    hits_mean = 4;
+    drain = 4;
+    drain_events();
+
+    // Register rules
+    info("unaligned and write-only accesses");
+    apb_write(REG_COUNTER_CLEAR, 1);
+    read_expect(12'h041, 1, 0);
+    read_expect(12'h046, 1, 0);
+    read_expect(12'h00B, 1, 0);
+    read_expect(12'h001, 1, 0);
+    u_apb.write(12'h009, 100, error);
+    check(error, "write to an unaligned LATENCY address accepted");
+    u_apb.write(12'h026, 1, error);
+    check(error, "write to an unaligned COUNTER_CLEAR address accepted");
+    read_expect(REG_LATENCY, 0, 20);
+    read_expect(REG_READBACK, 0, 0);
+    read_expect(REG_COUNTER_CLEAR, 0, 0);
+
+    // One readback frame per readable register, values read while quiet
+    info("READBACK of every readable register");
+    frames_before = scoreboard_h.readback_frames;
+    foreach (READABLE_REGS[i]) begin
+      apb_read(READABLE_REGS[i], value);
+      u_apb.write(REG_READBACK, 32'(READABLE_REGS[i]), error);
+      check(!error, $sformatf("READBACK of 0x%03h refused", READABLE_REGS[i]));
+      if (!error && scoreboard_h.model.readbacks.size() > 0) begin
+        scoreboard_h.model.readbacks[$].value = value;
+        scoreboard_h.model.readbacks[$].value_known = 1;
+      end
+      wait_readbacks(400);
+    end
+    check(scoreboard_h.readback_frames == frames_before + $size(READABLE_REGS), $sformatf(
+          "%0d readback frames, expected %0d",
+          scoreboard_h.readback_frames - frames_before,
+          $size(READABLE_REGS)
+          ));
+
+    // Fill the queue behind a stalled lane
+    info("fifth READBACK with four queued and the lane stalled");
+    frames_before = scoreboard_h.readback_frames;
+    u_lane.force_stall = 1;
+    repeat (20) @(negedge clk);
+    check(lane_valid, "no block held while the lane is stalled");
+    for (int i = 0; i < 4; i++) begin
+      u_apb.write(REG_READBACK, 32'(READABLE_REGS[2+i]), error);
+      check(!error, $sformatf("READBACK %0d of 4 refused with the queue not full", i + 1));
+    end
+    u_apb.write(REG_READBACK, 32'(REG_ID), error);
+    check(error, "fifth READBACK accepted with four frames queued");
+    repeat (60) @(negedge clk);
+    check(scoreboard_h.readback_frames == frames_before, "readback frame sent while stalled");
+    u_lane.force_stall = 0;
+    wait_readbacks(400);
+    check(scoreboard_h.readback_frames == frames_before + 4, $sformatf(
+          "%0d readback frames after the stall, expected 4",
+          scoreboard_h.readback_frames - frames_before
+          ));
+
+    // Count again from zero
+    info("traffic after the clears");
+    apb_write(REG_COUNTER_CLEAR, 1);
+    u_matrix.enable = 1;
+    u_fast_cmd.period = 5;
+    run_crossings(150);
+    drain_events();
+    check_counters();
+  endtask
+
+  task automatic test_monitor();
+    logic [31:0] readings[10];
+    longint unsigned events_before;
+    longint unsigned gap;
+    int first;
+    int index;
+    int frames_off;
+    logic [15:0] next_addr;
+    logic [31:0] last_value[10];
+    hits_mean = 3;
+    drain = 40;
+    start_up(20, 1);
+    u_fast_cmd.send(FC_TRIG, 5'd1);
+
+    // Monitor every 32 blocks during traffic
+    info("monitor on, MON_PERIOD 32");
+    scoreboard_h.monitor_allowed = 1;
+    apb_write(REG_MON_PERIOD, 32);
+    apb_write(REG_LANE_CTRL, 2);
+    u_fast_cmd.period = 8;
+    events_before = u_lane.events_seen;
+    run_crossings(400);
+    check(u_lane.events_seen >= events_before + 40, $sformatf(
+          "%0d events in 400 crossings with monitoring on", u_lane.events_seen - events_before));
+    drain_events();
+
+    // Read the counters while quiet, then let the frames come
+    foreach (COUNTER_REGS[i]) apb_read(COUNTER_REGS[i], readings[i]);
+    first = scoreboard_h.monitor_log.size();
+    u_fast_cmd.wait_strobes(250);
+    check(scoreboard_h.monitor_log.size() >= first + 12, $sformatf(
+          "%0d monitor frames in 250 quiet crossings", scoreboard_h.monitor_log.size() - first));
+    for (int i = first; i < scoreboard_h.monitor_log.size(); i++) begin
+      index = (int'(scoreboard_h.monitor_log[i].addr) - int'(REG_LOST_HITS)) / 4;
+      if (index >= 0 && index < 10) begin
+        check(scoreboard_h.monitor_log[i].value == readings[index], $sformatf(
+              "monitor frame of 0x%03h value %0d, APB read %0d",
+              scoreboard_h.monitor_log[i].addr,
+              scoreboard_h.monitor_log[i].value,
+              readings[index]
+              ));
+      end
+    end
+
+    // Order, spacing and counter values of every frame
+    info($sformatf("%0d monitor frames in all", scoreboard_h.monitor_log.size()));
+    check(scoreboard_h.monitor_log.size() > 0, "no monitor frame");
+    if (scoreboard_h.monitor_log.size() > 0) begin
+      check(scoreboard_h.monitor_log[0].addr == 16'(REG_LOST_HITS), $sformatf(
+            "first monitor frame of 0x%03h, expected LOST_HITS", scoreboard_h.monitor_log[0].addr));
+    end
+    foreach (last_value[i]) last_value[i] = 0;
+    for (int i = 0; i < scoreboard_h.monitor_log.size(); i++) begin
+      index = (int'(scoreboard_h.monitor_log[i].addr) - int'(REG_LOST_HITS)) / 4;
+      if (i > 0) begin
+        next_addr = scoreboard_h.monitor_log[i-1].addr == 16'(REG_SCRUBBED) ?
+            16'(REG_LOST_HITS) : scoreboard_h.monitor_log[i-1].addr + 16'd4;
+        check(scoreboard_h.monitor_log[i].addr == next_addr, $sformatf(
+              "monitor frame %0d of 0x%03h after 0x%03h",
+              i,
+              scoreboard_h.monitor_log[i].addr,
+              scoreboard_h.monitor_log[i-1].addr
+              ));
+        gap = scoreboard_h.monitor_log[i].cycle - scoreboard_h.monitor_log[i-1].cycle;
+        check(gap >= 28 * BLOCK_CYCLES && gap <= 36 * BLOCK_CYCLES, $sformatf(
+              "monitor frames %0d and %0d are %0d cycles apart", i - 1, i, gap));
+      end
+      if (index >= 0 && index < 10) begin
+        check(scoreboard_h.monitor_log[i].value >= last_value[index], $sformatf(
+              "monitor frame of 0x%03h went down from %0d to %0d",
+              scoreboard_h.monitor_log[i].addr,
+              last_value[index],
+              scoreboard_h.monitor_log[i].value
+              ));
+        last_value[index] = scoreboard_h.monitor_log[i].value;
+      end
+    end
+
+    // Monitoring off stops the frames
+    info("monitor off");
+    apb_write(REG_LANE_CTRL, 0);
+    repeat (100) @(negedge clk);
+    frames_off = scoreboard_h.monitor_log.size();
+    u_fast_cmd.wait_strobes(100);
+    check(scoreboard_h.monitor_log.size() == frames_off, $sformatf(
+          "%0d monitor frames after monitoring was turned off",
+          scoreboard_h.monitor_log.size() - frames_off
+          ));
+    check_counters();
+  endtask
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    int window;
+    bit is_cal;
+    bit l1id_zero;
+    bit follows_trig;
+  } cal_expect_t;
+
+  task automatic test_cal_trigger();
+    int latency = 30;
+    int window;
+    int delay;
+    int kind;
+    int count;
+    logic [TAG_W-1:0] cal_tag;
+    logic [TAG_W-1:0] trig_tag;
+    cal_expect_t expected[$];
+    tb_lane_event seen;
+    tb_lane_event previous;
+    hits_mean = 3;
+    drain = 4;
+    scoreboard_h.keep_events = 1;
+    start_up(latency, 1);
+    run_crossings(latency + 6);
+    for (int round = 0; round < 16; round++) begin
+      kind = round % 4;
+      window = int'(urange(1, WIN_MAX));
+      delay = latency + int'(urange(0, window - 1));
+      cal_tag = TAG_W'(urange(0, 31));
+      trig_tag = ~cal_tag;
+
+      // Activate the window, then arm
+      apb_write(REG_WINDOW, window);
+      u_fast_cmd.send(FC_BCR);
+      u_fast_cmd.wait_strobes(latency + WIN_MAX + 2);
+      apb_write(REG_CAL_DELAY, delay);
+      apb_write(REG_CAL_TAG, cal_tag);
+      info($sformatf(
+           "round %0d: CAL with delay %0d tag %0d, WINDOW %0d, firing strobe carries %s",
+           round,
+           delay,
+           cal_tag,
+           window,
+           kind == 0 ? "NOP" : kind == 1 ? "TRIG" : kind == 2 ? "CAL" : "ECR"
+           ));
+      u_fast_cmd.send(FC_CAL);
+
+      // Change the programmed tag and send a CAL while armed
+      apb_write(REG_CAL_TAG, trig_tag);
+      u_fast_cmd.wait_strobes(2);
+      u_fast_cmd.send(FC_CAL);
+      u_fast_cmd.wait_strobes(delay - 4);
+      case (kind)
+        1: begin
+          u_fast_cmd.send(FC_TRIG, trig_tag);
+          expected.push_back('{trig_tag, window, 0, 0, 0});
+        end
+        2: u_fast_cmd.send(FC_CAL);
+        3: u_fast_cmd.send(FC_ECR);
+        default: u_fast_cmd.send(FC_NOP);
+      endcase
+      expected.push_back('{cal_tag, window, 1, kind == 3, kind == 1});
+      u_fast_cmd.wait_strobes(window + 6);
+    end
+    drain_events();
+
+    // Compare with the script
+    count = scoreboard_h.event_log.size();
+    check(count == expected.size(), $sformatf(
+          "%0d events, expected %0d", count, expected.size()));
+    if (count > expected.size()) count = expected.size();
+    for (int i = 0; i < count; i++) begin
+      seen = scoreboard_h.event_log[i];
+      check(seen.tag == expected[i].tag && seen.window == expected[i].window && !seen.skipped,
+            $sformatf(
+            "event %0d tag %0d window %0d skipped %0d, expected tag %0d window %0d served",
+            i,
+            seen.tag,
+            seen.window,
+            seen.skipped,
+            expected[i].tag,
+            expected[i].window
+            ));
+      if (expected[i].is_cal) begin
+        check(seen.hit_count >= u_matrix.cal_hits, $sformatf(
+              "calibration event %0d carries %0d hits", i, seen.hit_count));
+      end
+      if (expected[i].l1id_zero) begin
+        check(seen.l1id == 0, $sformatf("calibration event %0d on an ECR has L1ID %0d", i,
+                                        seen.l1id));
+      end else if (i > 0) begin
+        check(seen.l1id == previous.l1id + 1'b1, $sformatf(
+              "event %0d L1ID %0d after %0d", i, seen.l1id, previous.l1id));
+      end
+      if (expected[i].follows_trig && i > 0) begin
+        check(seen.bcid == previous.bcid && seen.window == previous.window, $sformatf(
+              "calibration event %0d BCID %0d, TRIG event BCID %0d", i, seen.bcid, previous.bcid
+              ));
+      end
+      previous = seen;
+    end
+    info($sformatf(
+         "calibration with TRIG %0d, CAL on the firing strobe %0d, CAL ignored %0d",
+         model_h.points.cal_with_trig,
+         model_h.points.cal_on_fire,
+         model_h.points.cal_ignored
+         ));
+    check(model_h.points.cal_with_trig == 4 && model_h.points.cal_on_fire == 4, "cases not reached");
+    check_counters();
+  endtask
+
+  task automatic test_ecr_l1id();
+    int l1id;
+    int value;
+    int ecrs;
+    logic [2:0] script[$];
+    int expected[$];
+    logic [TAG_W-1:0] tags[$];
+    int count;
+    hits_mean = 3;
+    drain = 4;
+    scoreboard_h.keep_events = 1;
+    start_up(20, 2);
+    run_crossings(24);
+
+    // Build the command script and its L1IDs
+    script = '{FC_TRIG, FC_ECR, FC_TRIG, FC_TRIG, FC_ECR, FC_ECR, FC_TRIG, FC_NOP, FC_ECR};
+    for (int n = 0; n < 400; n++) begin
+      value = int'(urange(0, 99));
+      script.push_back(value < 30 ? FC_TRIG : value < 37 ? FC_ECR : FC_NOP);
+    end
+    l1id = 0;
+    ecrs = 0;
+    foreach (script[n]) begin
+      if (script[n] == FC_TRIG) begin
+        expected.push_back(l1id);
+        tags.push_back(TAG_W'(n));
+        l1id = (l1id + 1) % 65536;
+      end else if (script[n] == FC_ECR) begin
+        l1id = 0;
+        ecrs++;
+      end
+      void'(u_fast_cmd.push(script[n], TAG_W'(n)));
+    end
+    info($sformatf("%0d strobes, %0d triggers, %0d ECRs", script.size(), expected.size(), ecrs));
+    while (u_fast_cmd.directed.size() > 0) u_fast_cmd.wait_strobes(1);
+    drain_events();
+
+    // Compare every header
+    count = scoreboard_h.event_log.size();
+    check(count == expected.size(), $sformatf("%0d events, expected %0d", count, expected.size()));
+    if (count > expected.size()) count = expected.size();
+    for (int i = 0; i < count; i++) begin
+      check(scoreboard_h.event_log[i].l1id == L1ID_W'(expected[i]) &&
+                scoreboard_h.event_log[i].tag == tags[i] && !scoreboard_h.event_log[i].skipped,
+            $sformatf(
+            "event %0d tag %0d L1ID %0d skipped %0d, expected tag %0d L1ID %0d served",
+            i,
+            scoreboard_h.event_log[i].tag,
+            scoreboard_h.event_log[i].l1id,
+            scoreboard_h.event_log[i].skipped,
+            tags[i],
+            expected[i]
+            ));
+    end
+    check_counters();
+  endtask
+
+  // Upset copy 0 of LATENCY for one cycle and check its repair
+  task automatic latency_upset();
+    logic [31:0] saved;
+    saved = 32'(`TGR_LATENCY_COPY0);
+    `TGR_LATENCY_COPY0 = ~`TGR_LATENCY_COPY0;
+    repeat (3) @(negedge clk);
+    check(32'(`TGR_LATENCY_COPY0) == saved, $sformatf(
+          "LATENCY copy 0 holds 0x%0h after the upset, expected 0x%0h", `TGR_LATENCY_COPY0, saved
+          ));
+  endtask
+
+  task automatic test_scrub();
+    logic [31:0] value;
+    hits_mean = 4;
+    drain = 4;
+    start_up(24, 2);
+    u_fast_cmd.period = 6;
+    run_crossings(100);
+`ifdef TGR_LATENCY_PATH_PLACEHOLDER
+    check(0, "LATENCY copy path not set, the upset cannot be injected");
+`endif
+
+    // Upset in a cycle with nothing else going on
+    info("upset in LATENCY copy 0");
+    @(negedge clk);
+    latency_upset();
+    scrubs_expected = 1;
+    read_expect(REG_LATENCY, 0, 24);
+    read_expect(REG_SCRUBBED, 0, 1);
+    run_crossings(50);
+
+    // Upset in the cycle of a BCR strobe that loads a new LATENCY
+    info("upset in LATENCY copy 0 in the cycle of a BCR loading LATENCY 40");
+    apb_write(REG_LATENCY, 40);
+    u_fast_cmd.wait_strobes(1);
+    void'(u_fast_cmd.push(FC_BCR));
+    repeat (CROSSING_CYCLES - 1) @(posedge clk);
+    @(negedge clk);
+    fork
+      latency_upset();
+      begin
+        @(posedge clk);
+        check(fc_strobe && fc_cmd == FC_BCR, "upset missed the BCR strobe cycle");
+      end
+    join
+    scrubs_expected = 2;
+    read_expect(REG_LATENCY, 0, 40);
+    read_expect(REG_SCRUBBED, 0, 2);
+    run_crossings(200);
+    drain_events();
+    check_counters();
+  endtask
+
+  // Cut every free list at an entry returned by an untriggered crossing
+  task automatic test_flist_error();
+    int latency = 20;
+    int waited;
+    logic [31:0] status;
+    logic [31:0] value;
+    allow_truncation = 1;
+    allow_entry_loss = 1;
+    hits_mean = 0;
+    drain = 2;
+    start_up(latency, 1);
+    run_crossings(4);
+
+    // Arm the matrix away from the strobe edge so the next strobe takes it
+    @(negedge clk);
+    u_matrix.extra_hits = 200;
+    u_matrix.extra_crossings = 1;
+    u_fast_cmd.wait_strobes(1);
+    run_crossings(latency + 30);
+
+    // Corrupt the first entries while nothing allocates
+    // The returned list of the untriggered crossing is longer than the
+    // prefetch pool, so most of it waits unread on the free list. Every other
+    // word is rewritten before it is next read.
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    for (int entry = 0; entry < 128; entry++) begin
+      `TGR_LINK_WORD(0, entry) = `TGR_LINK_WORD(0, entry) ^ LINK_W'(3);
+      `TGR_LINK_WORD(1, entry) = `TGR_LINK_WORD(1, entry) ^ LINK_W'(3);
+      `TGR_LINK_WORD(2, entry) = `TGR_LINK_WORD(2, entry) ^ LINK_W'(3);
+      `TGR_LINK_WORD(3, entry) = `TGR_LINK_WORD(3, entry) ^ LINK_W'(3);
+    end
+    info("two bits flipped in link words 0 to 127 of every group");
+
+    // Use up the fresh entries so that the free lists are read
+    hits_mean = 32;
+    u_fast_cmd.period = 20;
+    status = 0;
+    waited = 0;
+    while (!status[1] && waited < 1200) begin
+      u_fast_cmd.wait_strobes(20);
+      waited += 20;
+      apb_read(REG_STATUS, status);
+    end
+    info($sformatf("STATUS.FLIST_ERR %0d after %0d crossings", status[1], waited));
+    check(status[1], $sformatf("STATUS.FLIST_ERR clear after %0d crossings", waited));
+
+    // Traffic goes on
+    hits_mean = 8;
+    u_fast_cmd.period = 10;
+    run_crossings(300);
+    drain_events();
+    check_counters();
+    apb_read(REG_LEAKED, value);
+    check(value >= 1, "LEAKED did not count the cut entries");
+    apb_read(REG_UNCORRECTABLE, value);
+    check(value >= 1, "UNCORRECTABLE did not count the free-list link words");
+    apb_read(REG_STATUS, status);
+    check(status[1], "STATUS.FLIST_ERR did not stay set");
+    check(scoreboard_h.truncated_events == 0, $sformatf(
+          "%0d events truncated by free-list errors", scoreboard_h.truncated_events));
+
+    // COUNTER_CLEAR clears the flag
+    apb_write(REG_COUNTER_CLEAR, 1);
+    apb_read(REG_STATUS, status);
+    check(!status[1], "STATUS.FLIST_ERR still set after COUNTER_CLEAR");
+  endtask
+
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
     case (name)
@@ -963,6 +1635,13 @@ module tb_top;
       "late_rule": test_late_rule();
       "lane_efficiency": test_lane_efficiency();
       "hit_loss_12", "hit_loss_20": test_hit_loss();
+      "single_error": test_single_error();
+      "counters_clear": test_counters_clear();
+      "monitor": test_monitor();
+      "cal_trigger": test_cal_trigger();
+      "ecr_l1id": test_ecr_l1id();
+      "scrub": test_scrub();
+      "flist_error": test_flist_error();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
