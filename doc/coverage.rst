@@ -1,0 +1,200 @@
+Code coverage
+=============
+
+Code coverage shows which lines and branches of the RTL the tests reach. You
+measure it with ``make coverage``, which calls ``dv/coverage.sh``. The script
+builds every testbench named in ``dv/tests.list`` and ``dv/tests_top.list``
+with Verilator coverage enabled, runs every test, merges the coverage data and
+scores the files under ``rtl/``. Testbench files are not scored.
+
+The target passes when all of the following hold:
+
+* total line coverage of the RTL is at least 90 %;
+* total branch coverage of the RTL is at least 90 %;
+* every cover point in the test plan is hit at least once;
+* every test passes and writes its coverage data.
+
+Each of these is one item in the closing line ``N passed, M failed``. A missing
+tool, a failed build, a test that fails or times out, a line of the merged
+database that cannot be read and a missing report all count as failed items.
+The script exits non-zero when any item fails.
+
+Running
+-------
+
+You run ``make coverage`` from the top of the tree. The builds run in
+parallel, two compile jobs each, and the tests run with one job per core. Set
+``JOBS`` in the environment to use fewer cores. On 8 cores the whole target
+takes about 6 minutes.
+
+==================================  ==========================================
+Output in ``build/coverage``        Content
+==================================  ==========================================
+``merged.dat``                      coverage of every test, merged with
+                                    ``verilator_coverage --write``
+``annotate/``                       annotated sources from
+                                    ``verilator_coverage --annotate``
+``missed.txt``                      RTL lines and branch arms never reached
+``logs/NAME.log``                   output of each test
+``logs/NAME.status``                pass or failure reason of each test
+``obj/``                            one build per testbench and file list
+==================================  ==========================================
+
+How coverage is measured
+------------------------
+
+Every testbench is built with the flags of ``dv/run_tests.py``
+(``--binary --timing --assert --x-initial unique --x-assign unique``,
+``-CFLAGS -O1``) plus ``--coverage-line --coverage-user``. Each test runs with
+the seed and plusargs of its list entry and ``+verilator+rand+reset+2``. When
+a name appears in both lists, the entry in ``dv/tests.list`` is used.
+
+The hit-loss tests are the only ones shortened. Any ``+crossings`` value above
+20,000 is capped at 20,000, so ``hit_loss_12``, its extra seeds and
+``hit_loss_20`` run 20,000 crossings here instead of the 200,000 in the list.
+Their full-length runs belong to ``make test``.
+
+Verilator line coverage places two kinds of point in the RTL. A block point
+counts how often a group of statements ran, and a branch point counts each arm
+of an ``if``, a ``case`` or a ``?:``. The script folds the points of every
+instance and every testbench together, so a point is reached when any test
+reaches it in any instance. The figures are:
+
+* line coverage, over the source lines spanned by block and branch points. A
+  line is reached when every block and arm that contains it ran at least
+  once.
+* branch coverage, over all branch points.
+
+Note that continuous assignments carry no block point. Only the ``?:`` arms
+inside them are counted. Toggle and expression coverage are not collected.
+``tgr_alloc.sv``, ``tgr_bucket.sv`` and ``tgr_pkg.sv`` hold no procedural code
+or branch and have no points.
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` over 49 tests, all of
+which passed.
+
+==============================  ==================  ==================
+File                            Lines               Branch arms
+==============================  ==================  ==================
+``prim/tgr_fifo.sv``            24/24 (100 %)       14/14 (100 %)
+``prim/tgr_ram_1r1w.sv``        30/30 (100 %)       14/14 (100 %)
+``prim/tgr_ram_1rw.sv``         8/8 (100 %)         6/6 (100 %)
+``prim/tgr_rr_multi.sv``        18/19 (94.7 %)      9/10 (90.0 %)
+``prim/tgr_secded_dec.sv``      20/26 (76.9 %)      4/4 (100 %)
+``prim/tgr_secded_enc.sv``      14/20 (70.0 %)      4/4 (100 %)
+``prim/tgr_skid.sv``            31/31 (100 %)       8/8 (100 %)
+``prim/tgr_tmr_copy.sv``        5/5 (100 %)         2/2 (100 %)
+``prim/tgr_tmr_reg.sv``         1/1 (100 %)         2/2 (100 %)
+``tgr_alloc_group.sv``          95/95 (100 %)       44/44 (100 %)
+``tgr_bucket_group.sv``         83/89 (93.3 %)      38/38 (100 %)
+``tgr_csr.sv``                  98/98 (100 %)       26/26 (100 %)
+``tgr_enc.sv``                  126/126 (100 %)     28/28 (100 %)
+``tgr_evb.sv``                  87/89 (97.8 %)      30/30 (100 %)
+``tgr_expire.sv``               115/115 (100 %)     48/48 (100 %)
+``tgr_ingress.sv``              94/94 (100 %)       18/18 (100 %)
+``tgr_ingress_port.sv``         70/70 (100 %)       14/14 (100 %)
+``tgr_ingress_stream.sv``       23/23 (100 %)       8/8 (100 %)
+``tgr_lane.sv``                 87/87 (100 %)       23/24 (95.8 %)
+``tgr_top.sv``                  16/16 (100 %)       none
+``tgr_trig.sv``                 102/102 (100 %)     40/40 (100 %)
+``tgr_trig_queue.sv``           105/106 (99.1 %)    41/42 (97.6 %)
+``tgr_trig_time.sv``            113/113 (100 %)     36/36 (100 %)
+``tgr_walk.sv``                 193/193 (100 %)     70/70 (100 %)
+``tgr_walk_engine.sv``          85/85 (100 %)       32/32 (100 %)
+**Total**                       1643/1665 (98.7 %)  559/562 (99.5 %)
+==============================  ==================  ==================
+
+Lines not reached
+-----------------
+
+No line or branch is excluded, and no waiver file is used. Every point that
+was never reached is counted as missed and listed below.
+
+==============================  ==========  ==================================
+File                            Lines       Reason
+==============================  ==========  ==================================
+``prim/tgr_secded_dec.sv``      16 to 22    constant function that sizes the
+                                            parity, evaluated at elaboration
+``prim/tgr_secded_enc.sv``      14 to 20    as above
+``tgr_bucket_group.sv``         36 to 42    as above
+``prim/tgr_rr_multi.sv``        28          clamp of a grant limit above the
+                                            largest number of grants, the
+                                            ``?:`` then arm
+``tgr_trig_queue.sv``           138         clamp of the reference count,
+                                            the ``?:`` then arm
+``tgr_evb.sv``                  192, 193    ``default`` arm of the state
+                                            ``case``
+``tgr_lane.sv``                 189         implicit ``else`` after the
+                                            header and trailer checks of a
+                                            control block
+==============================  ==========  ==================================
+
+The constant functions run only during elaboration, so no test can reach
+them. The clamps and the ``default`` arm are defensive, and no test has been
+written to drive them.
+
+Cover points
+------------
+
+The top-level testbench prints its cover counters at the end of every test, in
+lines of the form ``NAME: cover: LABEL N, LABEL N``. The script sums each
+label over all tests. A cover point of the test plan is mapped to one or more
+labels in ``dv/coverage.sh``, and it passes when their sum is at least one. A
+cover point whose labels no test prints fails, as does a cover point in the
+test plan that has no mapping. Cover properties in the RTL are read from the
+merged database under their own labels.
+
+=====================================================  =========================  ===========
+Cover point                                            Label                      Hits
+=====================================================  =========================  ===========
+Record taken in the closing strobe's cycle             stored at close            71
+Record taken in the cycle after the closing strobe     late after close           80
+Record late by its stamp (unresolved or unsynced)      late unsynced,             943
+                                                       late unresolved
+Trigger skipped before synchronization                 skip unsynced              14
+Trigger skipped because its window is closed           skip closed                184
+Trigger skipped for capacity                           capacity skip              61
+Trigger lost with the skip queue full                  lost                       3
+Close schedule kept for the old values after a BCR     old-schedule closes        31
+Two BCRs 20 crossings apart                            close BCR pairs            not printed
+Stamp resolved in an older epoch                       older epoch                2867
+Calibration trigger and TRIG on one strobe             calibration with TRIG      7
+CAL while a calibration trigger is armed               CAL ignored                22
+Readback frame                                         readback frames            28
+Every group out of entries                             groups out of entries      not printed
+Single-bit link error corrected in a walk              corrected events           1
+Uncorrectable link error in a walk                     uncorrectable walks,       1
+                                                       truncated events
+Uncorrectable link error in a free list                free-list errors           not printed
+COUNTER_CLEAR while counters increment                 clears while counting      not printed
+READBACK refused with four frames queued               readbacks refused          not printed
+Readback frame of every readable register              all registers read back    not printed
+Monitor frames cycling through the counters            monitor frames             42
+CAL on the strobe where the calibration trigger fires  CAL on firing strobe       not printed
+ECR on the strobe where the calibration trigger fires  ECR on firing strobe       not printed
+ECR directly before and after a TRIG                   ECR next to TRIG           not printed
+Configuration copy repaired, also on a BCR strobe      repairs on BCR             not printed
+PRBS mode entered and left                             PRBS exits                 not printed
+First block after a core reset                         first blocks after reset   not printed
+=====================================================  =========================  ===========
+
+Because the interface specification gives truncation as the only outcome of
+an uncorrectable link error in a walk, and the scoreboard rejects truncated
+events in every other test, ``truncated events`` is accepted for that point.
+
+Twelve cover points have no counter yet, so this run of ``make coverage``
+fails 12 of its 80 items. They pass once the testbench prints the labels in the
+table.
+
+The RTL holds three cover properties, all in ``tgr_alloc_group.sv``.
+
+======================  ==========
+Cover property          Hits
+======================  ==========
+``c_cut_wait``          2
+``c_squash``            16
+``c_read_each_cycle``   544,427
+======================  ==========
