@@ -128,9 +128,8 @@ data. There are no false paths, multicycle paths or other exceptions.
 Results
 -------
 
-Results are taken at the slow corner (WC). The RTL of several units was
-still changing when these runs were made, so rerun the targets before you
-quote a figure.
+Results are taken at the slow corner (WC) from the RTL as committed with
+this document.
 
 Synthesis of ``tgr_top``
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -138,56 +137,32 @@ Synthesis of ``tgr_top``
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                167,639                  ``make synth``
+Cells                                168,687                  ``make synth``
 Macros                               64 fakeram_256x64,       ``make synth``
                                      64 fakeregfile_128x64
-Flops                                25,018                   ``make synth``
-Area, macros included                83,697 um2               ``make synth``
-Worst setup slack                    -1,289 ps                ``make synth``
-Total negative slack                 -425,045 ps              ``make synth``
-Worst setup slack after sizing       -288 ps                  ``make synth``
-Total negative slack after sizing    -32,793 ps               ``make synth``
+Area, macros included                85,111 um2               ``make synth``
+Worst setup slack                    +137 ps                  ``make synth``
+Total negative slack                 0 ps                     ``make synth``
+Worst setup slack after sizing       +174 ps                  ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
 ===================================  =======================  ==================
 
-The first two slack figures are the netlist as the flow writes it, with only
-the buffers that synthesis inserted. The figures after sizing come from ``repair_design`` run on
-the unplaced netlist. It resizes gates to meet the slew and capacitance limits
-but cannot insert buffers without placement, so every high-fanout net still
-drives its full load from one gate. Neither is the timing of the laid-out
-block.
+The figures are taken before placement, so nets carry no wire load and no
+buffers other than those synthesis inserted. ``repair_design`` on the unplaced
+netlist resizes gates but cannot insert buffers. Neither figure is the
+timing of the laid-out block, and hold timing is not checked before the
+clock tree exists.
 
-The 400 worst paths of the netlist as written all end at the link RAM, in
-all four groups. After sizing, every failing path belongs to one of two
-cases.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 24 14 40
-
-   * - Start
-     - End
-     - Slack
-     - Logic in between
-   * - a register of ``tgr_bucket_group`` that steers the link write
-     - ``wdata_in`` of every ``fakeregfile_128x64`` of ``u_link_ram``
-     - -1,289 ps, -288 ps after sizing
-     - six buffers on the register's 60 loads, the link write mux, the
-       SECDED encoder, whose overall parity bit waits for the Hamming bits,
-       and a fanout of 33 to 34 macro pins on every code bit
-   * - ``i_paddr``
-     - ``o_prdata`` (all 32 bits)
-     - -166 ps after sizing
-     - the address decode and read mux of ``tgr_csr`` in 22 gates, with no
-       register between the ports, so the path has 833 ps left after both
-       port budgets
-
-The fanout comes from the link RAM tiling. The 18-bit link word is copied
-into three slots of each of the 11 macros, and the write mask selects one.
-The netlist keeps no register names inside the flattened units, so the start
-register is identified by its nets (``lnk_wr_code``) and its fanout.
+The worst paths start at the operation register of a ``tgr_bucket_group``
+update stage and end at its slot-valid flops, through the directory
+forwarding compare. An earlier synthesis failed by 288 ps after sizing on
+the link write (update stage, write mux, SECDED encoder and a fanout of 33 to
+34 macro pins on every code bit) and by 166 ps on the APB read path from
+``i_paddr`` to ``o_prdata``. Both were fixed in the RTL: the link write is
+registered before the RAM with a forwarding path for a read of the same
+word, and the APB read value and error are registered in the setup phase.
 
 Units
 ~~~~~

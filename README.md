@@ -28,52 +28,86 @@ identical instances.
 - Lateness judged at the port handshake, with stamps resolved across up to
   four BCR epochs.
 - Four buffer groups of 4,096 entries, each with its own linked free list,
-  prefetch pool and fresh pointer. Whole lists are returned with one link
-  write.
-- A 512-crossing directory of per-group sublists, with forwarding of
-  back-to-back appends and a SECDED-protected link RAM.
+  prefetch pool and fresh pointer. A group allocates one entry a cycle and
+  takes back a whole list with one link write.
+- A 512-crossing directory of per-group sublists with forwarding of
+  back-to-back appends, and a SECDED-protected link RAM.
 - A 128-row held ring with reference counts for overlapping windows.
 - Up to four event walks in flight, one entry a cycle per group, with per-walk
   credits.
-- Events in trigger order, skipped-event headers, lost-trigger counts.
+- Events in trigger order, skipped-event headers and lost-trigger counts.
 - Binary-tree hitmap code, ToT of hit pixels only, barrel packer.
 - IEEE 802.3 64b/66b framing with the x^58 + x^39 + 1 scrambler, idles,
   register readback and monitoring frames, and a PRBS-31 test mode.
-- APB4 register file with triplicated, voted and scrubbed configuration.
+- APB4 register file. Configuration and the active LATENCY and WINDOW are
+  triplicated, voted and scrubbed.
 
-The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
-the internals in [doc/microarchitecture.rst](doc/microarchitecture.rst).
+You find the ports, registers and event format in
+[doc/interface.rst](doc/interface.rst) and the internals in
+[doc/microarchitecture.rst](doc/microarchitecture.rst). The register offsets
+for software are in [sw/tgr_regs.h](sw/tgr_regs.h).
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) |
-| `rtl/prim/` | RAM wrappers, FIFO, skid buffer, arbiter, TMR register, SECDED |
-| `dv/` | testbenches, reference model, test list, Murphi models, mutants |
-| `doc/` | specification, microarchitecture, design review, test plan |
-| `syn/` | macro simulation models and synthesis setup |
+| `rtl/` | RTL with `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) |
+| `rtl/prim/` | RAM wrappers, FIFO, skid buffer, arbiter, voted register, SECDED |
+| `dv/` | unit and top-level testbenches, reference model, test list, Murphi models, mutants |
+| `formal/` | SymbiYosys proofs of the list path |
+| `doc/` | specification, microarchitecture, design review, test plan, verification reports |
+| `syn/` | flow configuration, constraints and macro simulation models |
 | `sw/` | C register header |
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make test` and `make elab`.
+The test command is `make test`. It builds every testbench with Verilator and
+runs the tests of `dv/tests.list`, printing one line per test and a final
+`N passed, N failed`. CI runs `.ci/run`, which calls `make lint`, `make test`,
+`make elab`, `make mutants`, `make formal` and `make coverage`.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds |
-| `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
-| `make test` | unit and top-level tests from `dv/tests.list` |
-| `make model` | the two Murphi models of the list protocol (needs the Debian package rumur) |
-| `make mutants` | planted one-line faults against their tests |
+| Target | What it does | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on both shipped builds | yes |
+| `make test` | unit, list-path and top-level tests | yes |
+| `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets | yes |
+| `make mutants` | 30 planted one-line faults, each against its test | yes |
+| `make formal` | bounded proofs of entry conservation and single allocation | yes |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
+| `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
+| `make synth` | synthesis of the full design on ASAP7 and its timing before placement | no |
+| `make pnr` | the flow unit by unit to a routed layout | no |
 
-Verilator 5.052, slang, and Yosys with `read_slang` must be on `PATH`.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and
+bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
+`FLOW_HOME`.
 
 ## Measured results
 
-Results are filled in from the runs named with each figure.
+| Figure | Requirement | Result | Measured by |
+|---|---|---|---|
+| Records lost at 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | none, on each of three seeds | 0 of 2,402,465, 2,400,466 and 2,399,514 records, no event truncated | `make test` (`hit_loss_12`, `hit_loss_12_seed2`, `hit_loss_12_seed3`) |
+| Records lost at 20 hits per crossing, 200,000 crossings | under 0.1 %, every loss counted | 0 of 3,997,945 | `make test` (`hit_loss_20`) |
+| Blocks carrying event data while event data waits, one trigger per 20 crossings | at least 95 %, no trigger skipped | 99.75 % over 5,293 blocks, none skipped | `make test` (`lane_efficiency`) |
+| Header latency on an idle instance, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst | `make test` (`latency_target`) |
+| Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles | `make test` (`listpath_appends`) |
+| Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.5 % to 0.9 % per group | `make test` (`listpath_rw_per_cycle`) |
+| Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
+| Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137 ps, 168,687 cells, 128 macros | `make synth` |
+
+The formal proofs are bounded at depths 12 to 17 cycles, and the Murphi
+models explore about 2.5 million and 1.0 million states. The details are in
+[doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
+The synthesis figures are taken before placement, without wire loads, and
+[doc/implementation.rst](doc/implementation.rst) says what they leave out.
 
 ## Known issues
 
-See the end of this file once the first full run is recorded.
+| Issue | Reason |
+|---|---|
+| `make pnr` has not been run | No unit has been placed or routed, so routing, hold and fast-corner figures do not exist yet, and the synthesized netlist has not run a top-level test. |
+| Formal proofs are bounded | `abc pdr` did not converge within about seven minutes on the list-path harness, so conservation is proved to 12 cycles and single allocation to 17. |
+| A squashed prefetch read can be counted | After an uncorrectable free-list link, the prefetch read issued in the same cycle is discarded, but the bucket still counts its response in CORRECTED or UNCORRECTABLE. |
+| Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
+| Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
