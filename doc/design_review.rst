@@ -205,4 +205,5 @@ cases before the list units were written.
      - Data corruption
      - The modify stage also forwards from a register holding the slot
        written in the previous cycle.
-     - ``group_pipeline`` model; ``bucket_random``; ``listpath_close_cycle``
+     - ``group_pipeline`` model; ``bucket_random`` (append then close 1
+       to 4 cycles apart); ``listpath_close_cycle``

@@ -631,6 +631,41 @@ module tb_bucket;
     end
     finish_test("reset clears the directory");
 
+    // Append and close one crossing 1 to 4 cycles apart
+    // This is the stale-slot case found by the group pipeline model.
+    $display("tb_bucket: append then close of one crossing");
+    for (int gap = 1; gap <= 4; gap++) begin
+      @(negedge clk);
+      check_outputs(0, 1'b1);
+      op_valid[0] = 1'b1;
+      op[0].is_decide = 1'b0;
+      op[0].seq = SEQ_W'(200 + gap);
+      op[0].entry = ENTRY_W'(40 + gap);
+      model_append(0, 200 + gap, 40 + gap);
+      for (int idle = 1; idle < gap; idle++) begin
+        @(negedge clk);
+        check_outputs(0, 1'b1);
+        op_valid[0] = 1'b0;
+      end
+      @(negedge clk);
+      check_outputs(0, 1'b1);
+      op_valid[0] = 1'b1;
+      op[0].is_decide = 1'b1;
+      op[0].seq = SEQ_W'(200 + gap);
+      model_decide(0, 200 + gap);
+      @(negedge clk);
+      check_outputs(0, 1'b1);
+      op_valid[0] = 1'b0;
+      repeat (4) begin
+        @(negedge clk);
+        check_outputs(0, 1'b1);
+      end
+      if (dec_expect[0].size() != 0) begin
+        report($sformatf("decide %0d cycles after its append missing", gap));
+      end
+    end
+    finish_test("append then close of one crossing");
+
     $display("tb_bucket: %0d passed, %0d failed", passed, failed);
     $finish;
   end
