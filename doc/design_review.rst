@@ -49,8 +49,9 @@ First review
        or, when the list is empty after the same cycle's pop, loads head and
        tail. The prefetch never reads the tail's link, and the splice write
        and the tail update happen in one cycle, so no write is pending.
-     - Murphi models (``make model``); ``tb_alloc`` unit test; full buffer
-       during a splice in the list-path testbench (not written yet)
+     - Murphi models (``make model``); ``alloc``; ``listpath_full_splice``;
+       bounded proofs of conservation and single allocation
+       (``make formal``)
    * - R4
      - With the lane stalled, 32 served and 32 skipped triggers queued, a
        lost trigger takes a sequence number that no queue holds, and the
@@ -84,7 +85,7 @@ First review
      - Hang
      - Per-walk credits, taken by an engine before it issues a read, shared
        by the four engines.
-     - ``overlap_stall``; ``tb_walk`` unit test
+     - ``overlap_stall``; ``walk``
    * - R8
      - After reset the walk reads the link of each chain's last entry, which
        was never written. Most such words decode as uncorrectable, so events
@@ -100,8 +101,7 @@ First review
      - Minor
      - The bank is in the low bits of the entry index, and the allocator
        picks a pool entry whose bank differs from the walk's read bank.
-     - One write and one read a cycle per group in the list-path testbench
-       (not written yet)
+     - ``listpath_rw_per_cycle`` (0.5 % to 0.9 % of walk reads lost)
 
 Second review
 -------------
@@ -122,7 +122,7 @@ Second review
      - Data corruption
      - Each copy is its own instance marked ``keep_hierarchy`` with its
        register marked ``keep``.
-     - ``tb_prim`` (vote and scrub in RTL); ``make synth`` counts three
+     - ``prim`` (vote and scrub in RTL); ``make synth`` counts three
        copies of every bit of the eight voted registers in the netlist
    * - S2
      - An uncorrectable link cuts a free list while six records and a CLOSE
@@ -132,8 +132,7 @@ Second review
      - The allocator drops the record at the head of its stream, counted in
        LOST_HITS, when its group has nothing allocatable and nothing on the
        way.
-     - ``tb_alloc`` unit test; ``link_error`` at the top level covers the
-       walk case only
+     - ``alloc``; ``listpath_flist_error``; ``flist_error``
    * - S3
      - At LATENCY 16 a record taken into a full skid buffer waits behind
        other ports while its crossing closes and is then judged late,
@@ -142,7 +141,7 @@ Second review
      - Lateness is judged at the port handshake. The ingress holds the
        CLOSE marker of a crossing back until no record of that crossing is
        left inside it.
-     - ``tb_ingress`` unit test; ``random``
+     - ``ingress``; ``close_edge``; ``random``
    * - S4
      - Two BCRs 20 crossings apart. A hit stamped 390 that drains 36
        crossings later is converted in the wrong epoch and lands in an event
@@ -152,7 +151,7 @@ Second review
        newest epoch that holds it. A stamp that no tracked epoch holds is
        judged late and counted, and a trigger whose window leaves the
        tracked epochs is skipped, so nothing is misplaced.
-     - ``bcid_wrap``
+     - ``bcid_wrap``; ``ingress``; ``trig``
    * - S5
      - The last entry of a linked free list is the tail, whose link is never
        read, so it can never join the pool. At 35 hits per crossing a group
@@ -162,7 +161,7 @@ Second review
      - The tail joins the pool without a link read, and the list becomes
        empty in the same stage where a splice chooses between a link write
        and loading head and tail.
-     - Murphi models; ``tb_alloc`` unit test
+     - Murphi models; ``alloc``; ``listpath_full_splice``
    * - S6
      - The active LATENCY and WINDOW are single registers. An upset of
        LATENCY bit 8 turns 500 into 244, closes 256 crossings early and
@@ -170,7 +169,8 @@ Second review
      - Data corruption
      - The active values are held in voted, scrubbed triple registers like
        the programmed ones, loaded at core reset and at BCR.
-     - ``tb_trig`` unit test (copy forced, vote holds)
+     - ``make synth`` (three copies of each active value in the
+       netlist); ``scrub`` (upset of a programmed copy repaired)
 
 Model checks
 ------------
@@ -196,7 +196,7 @@ cases before the list units were written.
      - Hang
      - The one-entry list hands its entry to the pool without a link read
        (same fix as S5).
-     - Both models; ``tb_alloc``; ``listpath_full_splice``
+     - Both models; ``alloc``; ``listpath_full_splice``
    * - M2
      - An append and a close of the same crossing two cycles apart. The
        close reads the directory slot in the cycle the append writes it and
