@@ -169,8 +169,9 @@ Second review
      - Data corruption
      - The active values are held in voted, scrubbed triple registers like
        the programmed ones, loaded at core reset and at BCR.
-     - ``make synth`` (three copies of each active value in the
-       netlist); ``scrub`` (upset of a programmed copy repaired)
+     - ``trig`` (upset of an active LATENCY copy repaired, close schedule
+       unchanged); ``make synth`` (three copies of each active value in
+       the netlist); ``scrub`` (upset of a programmed copy repaired)
 
 Model checks
 ------------

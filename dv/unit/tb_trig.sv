@@ -116,6 +116,8 @@ module tb_trig;
   int m_skip_total;
   int m_served_total;
   int dut_lost_total;
+  bit scrub_allowed;
+  int scrubs_seen;
   int dut_skip_total;
 
   // Served triggers and descriptors
@@ -521,7 +523,11 @@ module tb_trig;
         end
       end
       check_pending = 0;
-      check(!o_scrub, "scrub pulse without an upset");
+      if (o_scrub && scrub_allowed) begin
+        scrubs_seen++;
+      end else begin
+        check(!o_scrub, "scrub pulse without an upset");
+      end
       if (o_trig_lost) dut_lost_total++;
       if (o_skipped) dut_skip_total++;
 
@@ -775,6 +781,18 @@ module tb_trig;
     crossing(FC_BCR);
     random_crossings(60, 30, 5, 2);
     drain("reset");
+
+    // Upset one copy of the active LATENCY between strobes
+    $display("tb_trig: upset of an active LATENCY copy");
+    random_crossings(6, 30, 0, 0);
+    scrub_allowed = 1;
+    scrubs_seen = 0;
+    idle(3);
+    dut.u_time.u_latency.u_copy1.value_r = ~dut.u_time.u_latency.u_copy1.value_r;
+    random_crossings(20, 30, 0, 0);
+    check(scrubs_seen == 1, $sformatf("%0d scrub pulses after one upset, expected 1", scrubs_seen));
+    scrub_allowed = 0;
+    drain("upset");
 
     $display("tb_trig: %0d passed, %0d failed", passed, failed);
     $finish;
