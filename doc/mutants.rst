@@ -129,6 +129,28 @@ when any row fails or when more than two rows are waived.
 Results
 -------
 
-No run of the committed table is recorded yet. The results of the first run
-of ``make mutants`` are entered here, one row per unit, with the killed,
-survived, marked and not-built counts.
+The table was run against the RTL as committed with this page. The line
+numbers of seven rows (alloc, bucket and csr) were moved to follow their
+statements after edits above them, and those rows were run again. Every row
+was killed except ``m19``, which was proved equivalent.
+
+======  ======  ========  ==========  =========
+Unit    Rows    Killed    Equivalent  Survived
+======  ======  ========  ==========  =========
+alloc   3       3         0           0
+bucket  2       2         0           0
+csr     2       2         0           0
+enc     2       2         0           0
+evb     2       2         0           0
+expire  2       2         0           0
+ingress 3       3         0           0
+lane    2       2         0           0
+trig    7       6         1           0
+walk    5       5         0           0
+======  ======  ========  ==========  =========
+
+``m19`` changes ``covered_age_r <= latency`` to ``covered_age_r < latency``
+in the row count of trigger admission. When the two are equal, both
+branches give zero rows. ``dv/mutants/equivalent/m19.eqy`` proves the
+changed block equal to the original with eqy, and ``make mutants`` reruns
+that proof. The figures were measured by ``make mutants``.
