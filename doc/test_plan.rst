@@ -176,6 +176,14 @@ flist_error        Two bits flipped in the first 128 link words of every group
                    UNCORRECTABLE count, no event is truncated, and every
                    record missing from an event is counted in LOST_HITS and
                    not in LATE_HITS. COUNTER_CLEAR clears STATUS.FLIST_ERR.
+buffer_full        40 hits per crossing, LATENCY 500, WINDOW 4, triggers every
+                   40 crossings on average, for 1,500 crossings, so that every
+                   group runs out of entries. LOST_HITS and LATE_HITS are read
+                   every crossing. Every record missing from an event is
+                   counted in LOST_HITS and not in LATE_HITS, and no event has
+                   a hit that was not taken. The load then drops to 4 hits
+                   per crossing, and once the full crossings have closed and
+                   their events have left, no record is lost or missing.
 =================  ===========================================================
 
 The hit-loss tests run 20,000 crossings by default. For the full figure of the
@@ -224,7 +232,7 @@ Stamp resolved in an older epoch                       bcid_wrap, random
 Calibration trigger and TRIG on one strobe             smoke, cal_trigger
 CAL while a calibration trigger is armed               smoke, cal_trigger
 Readback frame                                         smoke, counters_clear
-Every group out of entries                             not reached
+Every group out of entries                             buffer_full
 Single-bit link error corrected in a walk              single_error
 Uncorrectable link error in a walk                     link_error
 Uncorrectable link error in a free list                flist_error
@@ -247,14 +255,22 @@ The link_error test needs the hierarchical path of a link word, set with the
 ``TGR_LINK_WORD`` macro in ``dv/tb/tb_paths.svh``. While the macro names its
 placeholder the test cannot inject the fault, and it fails.
 
-No test yet runs every group out of entries. hit_loss_20 lost no record over
-20,000 crossings, so the loss accounting of that test is checked only against
-zero.
+The buffer_full test counts a crossing as out of entries when LOST_HITS rose
+and LATE_HITS did not since the previous crossing. The ports cannot show
+which group ran out, so the count relies on the hits being spread evenly over
+the groups at 40 hits per crossing. hit_loss_20 lost no record over 20,000
+crossings, so the loss accounting of that test is checked only against zero.
 
-Each test prints the model's cover counts at its end (records stored at the
-close, records late one cycle after it, skips by cause, lost triggers,
-old-schedule closes, calibration triggers meeting a TRIG, readback frames).
-They are not yet collected into a coverage database.
+Each test prints its cover counts at its end in lines holding ``cover:``.
+``dv/coverage.sh`` sums them over the test list and judges every cover point
+above by its counters. Most counts come from the ports or the stimulus (BCRs
+at most 20 crossings apart, ECR on the strobe before or after a TRIG,
+READBACK writes refused with four frames queued, a readback frame of every
+readable register, COUNTER_CLEAR writes taken within 8 cycles of a late
+record, PRBS exits and the first block after each core reset). The free-list
+count is the number of times STATUS.FLIST_ERR was read set after being read
+clear. The BCR repair count is taken when SCRUBBED reads 2 after an upset
+injected in the cycle of a BCR strobe.
 
 The single_error, flist_error and scrub tests write into the design through
 the hierarchical paths of ``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD`` and

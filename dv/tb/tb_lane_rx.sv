@@ -44,6 +44,8 @@ module tb_lane_rx
   longint unsigned service_blocks = 0;
   longint unsigned prbs_blocks = 0;
   longint unsigned prbs_segments = 0;
+  longint unsigned prbs_exits = 0;
+  longint unsigned first_blocks = 0;
   longint unsigned waiting_blocks = 0;
   longint unsigned waiting_event_blocks = 0;
   longint unsigned events_seen = 0;
@@ -214,6 +216,7 @@ module tb_lane_rx
     payload = descramble(raw);
     if (in_prbs) begin
       in_prbs = 0;
+      prbs_exits++;
       info($sformatf(
            "lane left PRBS mode after %0d bits, output matches new-bit %0d oldest-bit %0d",
            prbs_bits,
@@ -226,6 +229,7 @@ module tb_lane_rx
     end
     if (expect_idle) begin
       expect_idle = 0;
+      first_blocks++;
       check(sync == SYNC_CTRL && payload == {56'd0, BT_IDLE}, $sformatf(
             "first block after core reset is not an idle (sync %b payload %016h)", sync, payload));
     end

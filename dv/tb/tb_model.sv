@@ -63,9 +63,13 @@ package tb_model_pkg;
     longint unsigned old_schedule;
     longint unsigned cal_with_trig;
     longint unsigned cal_on_fire;
+    longint unsigned ecr_on_fire;
     longint unsigned cal_ignored;
     longint unsigned capacity_skip;
     longint unsigned lost;
+    longint unsigned close_bcr_pairs;
+    longint unsigned ecr_next_to_trig;
+    longint unsigned readbacks_refused;
   } points_t;
 
   class tb_model;
@@ -96,6 +100,8 @@ package tb_model_pkg;
     longint cal_fire_seq;
     logic [TAG_W-1:0] cal_tag_armed;
     longint unsigned sync_change_cycle;
+    longint last_bcr_seq = -1;
+    logic [2:0] last_cmd = FC_NOP;
 
     // Stored records per crossing
     rec_t store[longint][$];
@@ -339,6 +345,8 @@ package tb_model_pkg;
 
       // Advance the crossing counters
       if (cmd == FC_BCR) begin
+        if (last_bcr_seq >= 0 && seq - last_bcr_seq <= 20) points.close_bcr_pairs++;
+        last_bcr_seq = seq;
         bcid = 0;
         bcid_known = 1;
         new_latency = prog_latency;
@@ -367,6 +375,12 @@ package tb_model_pkg;
         l1id_known = 1;
       end
 
+      // Note ECR and TRIG on neighbouring strobes
+      if ((cmd == FC_ECR && last_cmd == FC_TRIG) || (cmd == FC_TRIG && last_cmd == FC_ECR)) begin
+        points.ecr_next_to_trig++;
+      end
+      last_cmd  = cmd;
+
       // Take the triggers of this strobe
       // A CAL on the firing strobe still sees the trigger armed, so sample
       // the armed state before the calibration trigger fires.
@@ -375,6 +389,7 @@ package tb_model_pkg;
       if (cal_armed && seq == cal_fire_seq) begin
         if (cmd == FC_TRIG) points.cal_with_trig++;
         if (cmd == FC_CAL) points.cal_on_fire++;
+        if (cmd == FC_ECR) points.ecr_on_fire++;
         cal_armed = 0;
         trigger(cal_tag_armed, 1);
       end
@@ -470,6 +485,7 @@ package tb_model_pkg;
         default: ok = 0;
       endcase
       if (!ok) return seen_error;
+      if (seen_error && addr == REG_READBACK && readbacks.size() >= 4) points.readbacks_refused++;
       if (seen_error) return either;
 
       // Commit the write

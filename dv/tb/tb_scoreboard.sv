@@ -16,6 +16,11 @@ package tb_scoreboard_pkg;
     longint unsigned readback_frames;
     bit monitor_allowed;
 
+    // Readable registers seen in readback frames since the last full set
+    localparam int READABLE_COUNT = 18;
+    bit read_back[logic [15:0]];
+    longint unsigned all_read_back;
+
     // Logs kept for directed tests
     typedef struct {
       logic [15:0] addr;
@@ -210,6 +215,11 @@ package tb_scoreboard_pkg;
       readback_t frame;
       if (kind == SVC_READBACK) begin
         readback_frames++;
+        if (model.readable(32'(addr))) read_back[addr] = 1;
+        if (read_back.num() == READABLE_COUNT) begin
+          all_read_back++;
+          read_back.delete();
+        end
         if (model.readbacks.size() == 0) begin
           check(0, $sformatf("readback frame of 0x%03h with none queued", addr));
           return;

@@ -180,6 +180,12 @@ module tb_top;
   // Upsets injected into configuration copies
   int scrubs_expected = 0;
 
+  // Cover counts seen by the test tasks
+  longint unsigned groups_out_of_entries = 0;
+  longint unsigned free_list_errors = 0;
+  longint unsigned repairs_on_bcr = 0;
+  longint unsigned clears_while_counting = 0;
+
   // Counters in address order
   localparam logic [11:0] COUNTER_REGS[10] = '{
       REG_LOST_HITS,
@@ -230,6 +236,16 @@ module tb_top;
     if (at < 0) return 0;
     return longint'(late_history[at%HISTORY]);
   endfunction
+
+  // Count clears taken while late records arrive
+  always @(posedge clk) begin
+    if (presetn && psel && penable && pready && pwrite && !pslverr &&
+        paddr == REG_COUNTER_CLEAR && pwdata == 32'd1 && scoreboard_h != null) begin
+      if (longint'(scoreboard_h.model.late_total) > late_at(longint'(cycle) - 8)) begin
+        clears_while_counting++;
+      end
+    end
+  end
   bit counters_checked = 0;
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
@@ -461,6 +477,27 @@ module tb_top;
          scoreboard_h.monitor_frames,
          scoreboard_h.corrected_events,
          scoreboard_h.truncated_events
+         ));
+    info($sformatf(
+         "cover: close BCR pairs %0d, ECR next to TRIG %0d, CAL on firing strobe %0d, ECR on firing strobe %0d",
+         model_h.points.close_bcr_pairs,
+         model_h.points.ecr_next_to_trig,
+         model_h.points.cal_on_fire,
+         model_h.points.ecr_on_fire
+         ));
+    info($sformatf(
+         "cover: readbacks refused %0d, all registers read back %0d, clears while counting %0d, free-list errors %0d",
+         model_h.points.readbacks_refused,
+         scoreboard_h.all_read_back,
+         clears_while_counting,
+         free_list_errors
+         ));
+    info($sformatf(
+         "cover: groups out of entries %0d, repairs on BCR %0d, PRBS exits %0d, first blocks after reset %0d",
+         groups_out_of_entries,
+         repairs_on_bcr,
+         u_lane.prbs_exits,
+         u_lane.first_blocks
          ));
     $display("%s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "%s failed", test_name);
@@ -1452,6 +1489,7 @@ module tb_top;
 
   task automatic test_scrub();
     logic [31:0] value;
+    bit on_bcr;
     hits_mean = 4;
     drain = 4;
     start_up(24, 2);
@@ -1477,16 +1515,22 @@ module tb_top;
     void'(u_fast_cmd.push(FC_BCR));
     repeat (CROSSING_CYCLES - 1) @(posedge clk);
     @(negedge clk);
+    on_bcr = 0;
     fork
       latency_upset();
       begin
         @(posedge clk);
-        check(fc_strobe && fc_cmd == FC_BCR, "upset missed the BCR strobe cycle");
+        on_bcr = fc_strobe && fc_cmd == FC_BCR;
+        check(on_bcr, "upset missed the BCR strobe cycle");
       end
     join
     scrubs_expected = 2;
     read_expect(REG_LATENCY, 0, 40);
     read_expect(REG_SCRUBBED, 0, 2);
+
+    // Count the repair when SCRUBBED took exactly the upset of the BCR cycle
+    apb_read(REG_SCRUBBED, value);
+    if (on_bcr && value == 2) repairs_on_bcr++;
     run_crossings(200);
     drain_events();
     check_counters();
@@ -1528,6 +1572,8 @@ module tb_top;
     info("two bits flipped in link words 0 to 127 of every group");
 
     // Use up the fresh entries so that the free lists are read
+    apb_read(REG_STATUS, status);
+    check(!status[1], "STATUS.FLIST_ERR set before the free lists were read");
     hits_mean = 32;
     u_fast_cmd.period = 20;
     status = 0;
@@ -1539,6 +1585,7 @@ module tb_top;
     end
     info($sformatf("STATUS.FLIST_ERR %0d after %0d crossings", status[1], waited));
     check(status[1], $sformatf("STATUS.FLIST_ERR clear after %0d crossings", waited));
+    if (status[1]) free_list_errors++;
 
     // Traffic goes on
     hits_mean = 8;
@@ -1559,6 +1606,81 @@ module tb_top;
     apb_write(REG_COUNTER_CLEAR, 1);
     apb_read(REG_STATUS, status);
     check(!status[1], "STATUS.FLIST_ERR still set after COUNTER_CLEAR");
+  endtask
+
+  // Run every group out of entries, then recover at a light load
+  task automatic test_buffer_full();
+    logic [31:0] lost_hits;
+    logic [31:0] late_hits;
+    logic [31:0] lost_previous;
+    logic [31:0] late_previous;
+    logic [31:0] lost_settled;
+    logic [31:0] late_settled;
+    longint unsigned missing_settled;
+    longint unsigned served_settled;
+    allow_entry_loss = 1;
+    start_up(500, 4);
+    u_fast_cmd.random_triggers = 1;
+
+    // Read the loss counters once per crossing under full load
+    info($sformatf("%.0f hits per crossing for %0d crossings", hits_mean, crossings));
+    lost_previous = 0;
+    late_previous = 0;
+    for (int done = 1; done <= crossings; done++) begin
+      u_fast_cmd.wait_strobes(1);
+      apb_read(REG_LOST_HITS, lost_hits);
+      apb_read(REG_LATE_HITS, late_hits);
+      if (lost_hits > lost_previous && late_hits == late_previous) groups_out_of_entries++;
+      lost_previous = lost_hits;
+      late_previous = late_hits;
+      if (done % 150 == 0) begin
+        info($sformatf(
+             "crossing %0d of %0d: LOST_HITS %0d LATE_HITS %0d, %0d crossings out of entries",
+             done,
+             crossings,
+             lost_hits,
+             late_hits,
+             groups_out_of_entries
+             ));
+      end
+    end
+    check(groups_out_of_entries > 0, "LOST_HITS never rose without LATE_HITS under full load");
+
+    // Drop the load, let every full crossing close and its events leave
+    // Events queue behind the lane for hundreds of crossings at full load, so
+    // the drain separates the events of full crossings from the later ones.
+    info("load back to 4 hits per crossing");
+    hits_mean = 4;
+    run_crossings(LAT_MAX + 200);
+    drain_events();
+    apb_read(REG_LOST_HITS, lost_settled);
+    apb_read(REG_LATE_HITS, late_settled);
+    missing_settled = scoreboard_h.model.tally.missing;
+    served_settled  = scoreboard_h.served_events;
+
+    // Check that events after the recovery are complete
+    info("traffic after the recovery");
+    u_matrix.enable = 1;
+    u_fast_cmd.random_triggers = 1;
+    run_crossings(LAT_MAX + 300);
+    drain_events();
+    info($sformatf(
+         "after recovery: %0d events served, %0d records missing",
+         scoreboard_h.served_events - served_settled,
+         scoreboard_h.model.tally.missing - missing_settled
+         ));
+    check(scoreboard_h.served_events > served_settled, "no event served after the load dropped");
+    check(scoreboard_h.model.tally.missing == missing_settled, $sformatf(
+          "%0d records missing from events after the load dropped",
+          scoreboard_h.model.tally.missing - missing_settled
+          ));
+    apb_read(REG_LOST_HITS, lost_hits);
+    apb_read(REG_LATE_HITS, late_hits);
+    check(lost_hits - late_hits == lost_settled - late_settled, $sformatf(
+          "%0d records lost for entries after the load dropped",
+          (lost_hits - late_hits) - (lost_settled - late_settled)
+          ));
+    check_counters();
   endtask
 
   // Pick the defaults of each test
@@ -1596,6 +1718,10 @@ module tb_top;
       "hit_loss_20": begin
         hits_mean = 20;
         crossings = 20000;
+      end
+      "buffer_full": begin
+        hits_mean = 40;
+        crossings = 1500;
       end
       default: ;
     endcase
@@ -1642,6 +1768,7 @@ module tb_top;
       "ecr_l1id": test_ecr_l1id();
       "scrub": test_scrub();
       "flist_error": test_flist_error();
+      "buffer_full": test_buffer_full();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
