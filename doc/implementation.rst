@@ -25,8 +25,11 @@ Target                      What it does
                             registers
 ``make -C syn gl``          simulates the synthesized netlist from unknown
                             state
+``make -C syn gl-test``     runs the top-level smoke test on the synthesized
+                            netlist
 ``make pnr``                takes every unit through the flow to a routed
-                            block
+                            block, or the units in ``PNR_UNITS``
+``make -C syn pnr-sta``     times the routed units at each corner
 ``make -C syn unit-synth``  synthesizes every unit alone and lists its cells
                             and macros
 ``make -C syn floorplan``   runs floorplan only, on ``tgr_lane`` unless you
@@ -42,8 +45,13 @@ sizing. The timing is taken before placement, so nets have no wire load and
 no buffers other than those synthesis inserted.
 
 ``make pnr`` runs the units one after another with ``DESIGN_NAME`` set to the
-unit. A unit fails when a setup or hold slack in its metrics is negative, or
-when the router leaves a violation. The units listed in ``SMALL_UNITS`` are
+unit. Set ``PNR_UNITS`` to a list of units to run only those. A unit fails
+when a setup or hold slack in its metrics is negative, or when the router
+leaves a violation after its last iteration. The flow merges the two corners
+in its metrics, so ``make pnr`` then calls ``pnr-sta`` on the unit. This
+loads the routed block with its extracted parasitics, writes the worst setup
+and hold slack of each corner and the worst path of each check to
+``reports/6_corners.rpt``, and fails on a negative slack. The units listed in ``SMALL_UNITS`` are
 built at the reduced size (``TGR_SIZE=small``, which defines ``TGR_SMALL``).
 This takes the buffer, the directory ring and the held ring down to the formal
 sizes, so every array is built from flops and the unit stays under 40,000
@@ -147,6 +155,8 @@ Worst setup slack after sizing       +174 ps                  ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
+Smoke test on the netlist            3,729 checks passed,     ``make -C syn
+                                     0 failed                 gl-test``
 ===================================  =======================  ==================
 
 The figures are taken before placement, so nets carry no wire load and no
@@ -191,6 +201,41 @@ tgr_csr       5,158    0
 517 um2, a worst setup slack of +638 ps and a worst hold slack of +49 ps at
 that stage, with an ideal clock.
 
+Layout of the smallest units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tgr_lane``, ``tgr_csr`` and ``tgr_enc`` were taken to a routed block at
+full size with ``make pnr PNR_UNITS=<unit> NUM_CORES=2``, one unit per call,
+and all three passed. Cells are the placed standard cells, tap cells and
+buffers included and fill cells excluded. Cell area is the area of these
+cells, which take 41 to 44 % of the core area. Slack is taken after
+detailed routing with the extracted parasitics and a propagated clock.
+
+=========================  ===========  ===========  ===========
+Figure                     tgr_lane     tgr_csr      tgr_enc
+=========================  ===========  ===========  ===========
+Cells                      1,676        5,578        6,203
+Cell area                  225 um2      724 um2      812 um2
+Core area                  517 um2      1,763 um2    1,968 um2
+Routed nets                1,625        5,248        5,884
+Router violations          0            0            0
+Worst setup slack, WC      +520.2 ps    +473.5 ps    +752.1 ps
+Worst hold slack, WC       +16.2 ps     +13.0 ps     +20.7 ps
+Worst setup slack, BC      +696.5 ps    +662.4 ps    +1,100.9 ps
+Worst hold slack, BC       +50.1 ps     +49.9 ps     +47.7 ps
+=========================  ===========  ===========  ===========
+
+Router violations are the count left by the detailed router after its last
+iteration. The slack figures were measured by ``make -C syn pnr-sta``, which
+``make pnr`` calls on each unit, and the other figures by ``make pnr``.
+
+The worst setup paths of ``tgr_lane`` and ``tgr_csr`` run straight from an
+input to an output through gates only, from ``i_rst_n`` to ``o_svc_ready``
+and from ``i_presetn`` to ``o_prdata``, and meet the 30 % port budgets on
+both sides. The worst setup path of ``tgr_enc`` runs from a flop to
+``o_word``. Every worst hold path at the slow corner starts at an input port
+and ends at a flop.
+
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
@@ -204,12 +249,39 @@ Icarus prints a "sorry" note for the edge-sensitive ``ifnone`` paths of the
 flop models. Their specify blocks are ignored, because the check is
 functional.
 
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make -C syn gl-test`` runs ``syn/gl_test.sh``, which puts the synthesized
+netlist under the top-level testbench and runs the smoke test. Yosys writes
+Verilog models of the ASAP7 RVT cells from the functions in their liberty
+files. Verilator then builds ``tb_top`` with the netlist, these cell models,
+the macro models from ``syn/models`` and the flags of the RTL tests
+(``--x-initial unique --x-assign unique``). The testbench instantiates
+``dv/gl/tgr_top.sv`` in place of the RTL. This wrapper packs the record array
+into the flat ``i_cg_record`` port of the netlist, with port 0 in the top
+bits. The simulation has two states and no delays, and every flop and macro
+row starts from the random value that ``+verilator+rand+reset+2`` gives it.
+You can choose another test with ``TEST`` and another seed with ``SEED``.
+The build takes about 25 minutes with three jobs, most of it in Verilator,
+and the smoke test itself runs in under two seconds.
+
+The smoke test passed on the netlist with seed 1 (3,729 checks, 30 events
+served and one skipped, 366 hits). The same build also passed with seeds 2,
+3 and 4. The single_error, flist_error, scrub and link_error tests cannot run
+on the netlist, because they write into the link RAM array or into copy 0 of
+LATENCY, and neither exists as a variable in the netlist. The script points
+``TGR_LINK_WORD`` and ``TGR_LATENCY_COPY0`` at placeholders, and these tests
+fail on their placeholder check.
+
 Not run
 ~~~~~~~
 
-``make pnr`` has not been run, so no unit has been placed, clock-tree
-synthesized or routed. There is no figure for routing, router violations,
-hold slack or the fast corner (BC), and the requirement that every unit
-closes at both corners is unmet until it runs. The synthesized netlist has
-not been run through a top-level test. The gate-level check covers reset
-only.
+``make pnr`` has been run on ``tgr_lane``, ``tgr_csr`` and ``tgr_enc``
+only. ``tgr_ingress``, ``tgr_alloc``, ``tgr_bucket``, ``tgr_expire``,
+``tgr_trig``, ``tgr_walk`` and ``tgr_evb`` have not been placed, clock-tree
+synthesized or routed, and ``tgr_top`` has not been laid out as a whole.
+There is no figure for routing, router violations, hold slack or the fast
+corner (BC) of these units, and the requirement that every unit closes at
+both corners is unmet until they run. Only the smoke test has
+been run on the synthesized netlist, without delays and before placement.

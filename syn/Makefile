@@ -13,6 +13,8 @@ UNITS := tgr_ingress tgr_alloc tgr_bucket tgr_expire tgr_trig \
 # list is empty.
 SMALL_UNITS ?=
 FLOOR_UNIT ?= tgr_lane
+# Units taken to layout by make pnr
+PNR_UNITS ?= $(UNITS)
 
 # Run the flow for one design: $(1) name, $(2) size, $(3) flow targets
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -24,7 +26,7 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 TOP_DIR := $(BUILD)/tgr_top
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl pnr unit-synth floorplan clean
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth floorplan clean
 
 # Refuse to run without the flow and its tools
 check-flow:
@@ -105,11 +107,48 @@ tmr:
 gl: check-flow
 	bash gl_check.sh
 
+# Run the smoke test of the top-level testbench on the netlist
+gl-test:
+	bash gl_test.sh
+
+# Time the routed block at each corner
+# The flow's own metrics merge the corners, so the routed design is loaded
+# once more with its extracted parasitics and timed corner by corner.
+define PNR_CORNERS_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $$::env(RESULTS_DIR)/6_final.spef
+foreach corner $$::env(CORNERS) {
+  foreach check {max min} {
+    set slack [sta::worst_slack -corner $$corner -$$check]
+    puts [format "worst slack %s %s %.1f" $$check $$corner $$slack]
+  }
+  report_checks -path_delay max -corner $$corner -fields {fanout net}
+  report_checks -path_delay min -corner $$corner -fields {fanout net}
+}
+endef
+
+pnr-sta: check-flow
+	@mkdir -p $(BUILD)
+	$(file >$(BUILD)/pnr_corners.tcl,$(PNR_CORNERS_TCL))
+	@for unit in $(PNR_UNITS); do \
+	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
+	  echo "pnr-sta: $$unit"; \
+	  $(call ORFS,$$unit,$$size,run RUN_SCRIPT=$(BUILD)/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners) > /dev/null || exit 1; \
+	  report=$(BUILD)/$$unit/reports/6_corners.rpt; \
+	  grep -v -e "STA-1111" -e "STA-1140" -e "^read_liberty" $(BUILD)/$$unit/logs/6_corners.log > $$report; \
+	  grep -E "^worst slack" $$report; \
+	  test $$(grep -c "^worst slack" $$report) -eq 4 || { echo "pnr-sta: $$report is incomplete"; exit 1; }; \
+	  if grep -qE "^worst slack (max|min) [A-Z]+ -" $$report; then echo "pnr-sta: $$unit has negative slack"; exit 1; fi; \
+	done
+
 # Take every unit through the flow to a routed block
 # A unit fails on a router violation or on a negative setup or hold slack
-# at either corner in its metrics.
+# in its metrics or at either corner. Only the router's final count is
+# checked, as every unit leaves violations after its first iterations.
 pnr: check-flow
-	@for unit in $(UNITS); do \
+	@for unit in $(PNR_UNITS); do \
 	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
 	  echo "pnr: $$unit at $$size size, log in $(BUILD)/$$unit/logs"; \
 	  $(call ORFS,$$unit,$$size,finish) || exit 1; \
@@ -117,8 +156,9 @@ pnr: check-flow
 	  for file in $$metrics; do test -f $$file || { echo "pnr: $$file is missing"; exit 1; }; done; \
 	  if grep -hE '"[a-z_]+__timing__(setup|hold)__ws[^"]*": *-[0-9]' $$metrics; then \
 	    echo "pnr: $$unit has negative slack"; exit 1; fi; \
-	  if grep -hE '"[a-z_]+__route__drc_errors[^"]*": *[1-9]' $$metrics; then \
+	  if grep -hE '"[a-z_]+__route__drc_errors": *[1-9]' $$metrics; then \
 	    echo "pnr: $$unit has router violations"; exit 1; fi; \
+	  $(MAKE) --no-print-directory pnr-sta PNR_UNITS=$$unit || exit 1; \
 	  echo "pnr: $$unit passed"; \
 	done
 

@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Gate-level top-level test of tgr_top
+set -euo pipefail
+
+repo=$(cd "$(dirname "$0")/.." && pwd)
+work=$repo/build/gl
+netlist=$repo/build/syn/tgr_top/results/1_2_yosys.v
+test=${TEST:-smoke}
+seed=${SEED:-1}
+jobs=${JOBS:-3}
+libs=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
+
+# Check inputs
+[ -f "$netlist" ] || { echo "gl-test: $netlist is missing, run make synth first"; exit 1; }
+for tool in yosys verilator; do
+  command -v $tool >/dev/null || { echo "gl-test: $tool is not on PATH"; exit 1; }
+done
+mkdir -p "$work/include"
+cd "$repo"
+
+# Write cell models from the RVT liberty functions
+# Logic functions are the same at every corner, so the slow corner is read.
+echo "gl-test: writing cell models"
+cell_libs=()
+for group in AO INVBUF OA SIMPLE SEQ; do
+  files=("$libs"/asap7sc7p5t_"$group"_RVT_SS_nldm_*.lib*)
+  [ -f "${files[0]}" ] || { echo "gl-test: no $group RVT liberty in $libs"; exit 1; }
+  cell_libs+=("${files[0]}")
+done
+yosys -q -l "$work/cells.log" \
+  -p "read_liberty -ignore_miss_func ${cell_libs[*]}; write_verilog -noattr $work/cells.v"
+
+# Rename the netlist top so the wrapper can take its name
+sed 's/^module tgr_top(/module tgr_top_netlist(/' "$netlist" > "$work/tgr_top_netlist.v"
+[ "$(grep -c '^module tgr_top_netlist(' "$work/tgr_top_netlist.v")" -eq 1 ] ||
+  { echo "gl-test: tgr_top not found in $netlist"; exit 1; }
+
+# Point the fault paths at placeholders
+# The netlist keeps no link RAM array or named copy register, so the tests
+# that write into the design fail on their placeholder check.
+cat > "$work/include/tb_paths.svh" <<'PATHS'
+`define TGR_LINK_PATH_PLACEHOLDER
+`define TGR_LINK_WORD(group, entry) tb_top.link_word_placeholder[group][entry]
+`define TGR_LATENCY_PATH_PLACEHOLDER
+`define TGR_LATENCY_COPY0 tb_top.link_word_placeholder[0][0]
+PATHS
+
+# Collect sources
+# The testbench list is taken from dv/tb/tb_top.f with the RTL replaced.
+{
+  echo "-I$work/include"
+  grep '_pkg\.sv$' rtl/tgr_top.f
+  echo dv/gl/tgr_top.sv
+  echo "$work/tgr_top_netlist.v"
+  echo "$work/cells.v"
+  echo syn/models/fakeram_256x64.v
+  echo syn/models/fakeregfile_128x64.v
+  grep -v -e '^-f ' dv/tb/tb_top.f
+} > "$work/tb_top_gl.f"
+
+# Build
+echo "gl-test: building the testbench around the netlist, log in $work/build.log"
+start=$SECONDS
+verilator --binary --timing --assert -Wno-fatal \
+  --x-initial unique --x-assign unique \
+  -O2 -j "$jobs" --build-jobs "$jobs" -CFLAGS -O1 \
+  --top-module tb_top -f "$work/tb_top_gl.f" \
+  -Mdir "$work/obj" -o tb_top > "$work/build.log" 2>&1 ||
+  { tail -20 "$work/build.log"; echo "gl-test: build failed"; exit 1; }
+echo "gl-test: built in $((SECONDS - start)) s"
+
+# Run from random initial state
+echo "gl-test: running $test with seed $seed"
+start=$SECONDS
+status=0
+"$work/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
+  2>&1 | tee "$work/$test.log" || status=$?
+echo "gl-test: ran in $((SECONDS - start)) s"
+
+# Judge
+if [ "$status" -eq 0 ] && grep -qE "^$test: [0-9]+ passed, 0 failed$" "$work/$test.log"; then
+  echo "gl-test: $test passed on the netlist"
+else
+  echo "gl-test: $test failed on the netlist (exit $status), log in $work/$test.log"
+  exit 1
+fi
