@@ -144,14 +144,14 @@ package tgr_pkg;
 
   // Held ring row, one per group
   typedef struct packed {
-    logic truncated;
+    logic  truncated;
     list_t list;
   } held_t;
 
   // Trigger to walk
   typedef struct packed {
     logic [HELD_W-1:0] first_row;
-    logic [WIN_W-1:0] window;
+    logic [WIN_W-1:0]  window;
   } walk_desc_t;
 
   // Walk to expire, in issue order
@@ -211,7 +211,7 @@ package tgr_pkg;
 
   // Register file to lane
   typedef struct packed {
-    logic [7:0] kind;
+    logic [7:0]  kind;
     logic [15:0] addr;
     logic [31:0] value;
   } service_t;

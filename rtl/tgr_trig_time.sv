@@ -107,7 +107,7 @@ module tgr_trig_time
   );
 
   // Pick the close age of this strobe
-  assign close_active     = AGE_W'(o_latency) + AGE_W'(o_window) - AGE_ONE;
+  assign close_active = AGE_W'(o_latency) + AGE_W'(o_window) - AGE_ONE;
   assign close_programmed = AGE_W'(i_cfg_latency) + AGE_W'(i_cfg_window) - AGE_ONE;
 
   // A BCR inside a running hold keeps the smaller close age for the longer
