@@ -201,29 +201,30 @@ tgr_csr       5,158    0
 517 um2, a worst setup slack of +638 ps and a worst hold slack of +49 ps at
 that stage, with an ideal clock.
 
-Layout of the smallest units
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Layout of units
+~~~~~~~~~~~~~~~
 
 ``tgr_lane``, ``tgr_csr`` and ``tgr_enc`` were taken to a routed block at
 full size with ``make pnr PNR_UNITS=<unit> NUM_CORES=2``, one unit per call,
-and all three passed. Cells are the placed standard cells, tap cells and
+and ``tgr_expire`` with ``NUM_CORES=4``. All four passed. ``tgr_expire``
+holds the four held-ring macros, whose area is not in its cell area. Cells are the placed standard cells, tap cells and
 buffers included and fill cells excluded. Cell area is the area of these
 cells, which take 41 to 44 % of the core area. Slack is taken after
 detailed routing with the extracted parasitics and a propagated clock.
 
-=========================  ===========  ===========  ===========
-Figure                     tgr_lane     tgr_csr      tgr_enc
-=========================  ===========  ===========  ===========
-Cells                      1,676        5,578        6,203
-Cell area                  225 um2      724 um2      812 um2
-Core area                  517 um2      1,763 um2    1,968 um2
-Routed nets                1,625        5,248        5,884
-Router violations          0            0            0
-Worst setup slack, WC      +520.2 ps    +473.5 ps    +752.1 ps
-Worst hold slack, WC       +16.2 ps     +13.0 ps     +20.7 ps
-Worst setup slack, BC      +696.5 ps    +662.4 ps    +1,100.9 ps
-Worst hold slack, BC       +50.1 ps     +49.9 ps     +47.7 ps
-=========================  ===========  ===========  ===========
+=========================  ===========  ===========  ===========  ===========
+Figure                     tgr_lane     tgr_csr      tgr_enc      tgr_expire
+=========================  ===========  ===========  ===========  ===========
+Cells                      1,676        5,578        6,203        20,805
+Cell area                  225 um2      724 um2      812 um2      2,725 um2
+Core area                  517 um2      1,763 um2    1,968 um2    9,012 um2
+Routed nets                1,625        5,248        5,884        20,011
+Router violations          0            0            0            0
+Worst setup slack, WC      +520.2 ps    +473.5 ps    +752.1 ps    +623.2 ps
+Worst hold slack, WC       +16.2 ps     +13.0 ps     +20.7 ps     +56.7 ps
+Worst setup slack, BC      +696.5 ps    +662.4 ps    +1,100.9 ps  +765.0 ps
+Worst hold slack, BC       +50.1 ps     +49.9 ps     +47.7 ps     +28.7 ps
+=========================  ===========  ===========  ===========  ===========
 
 Router violations are the count left by the detailed router after its last
 iteration. The slack figures were measured by ``make -C syn pnr-sta``, which
@@ -277,10 +278,11 @@ fail on their placeholder check.
 Not run
 ~~~~~~~
 
-``make pnr`` has been run on ``tgr_lane``, ``tgr_csr`` and ``tgr_enc``
-only. ``tgr_ingress``, ``tgr_alloc``, ``tgr_bucket``, ``tgr_expire``,
-``tgr_trig``, ``tgr_walk`` and ``tgr_evb`` have not been placed, clock-tree
-synthesized or routed, and ``tgr_top`` has not been laid out as a whole.
+``make pnr`` has been run on ``tgr_lane``, ``tgr_csr``, ``tgr_enc`` and
+``tgr_expire`` only. ``tgr_ingress`` was started but had not finished
+detailed routing when these results were recorded. ``tgr_alloc``,
+``tgr_bucket``, ``tgr_trig``, ``tgr_walk`` and ``tgr_evb`` have not been
+placed, clock-tree synthesized or routed, and ``tgr_top`` has not been laid out as a whole.
 There is no figure for routing, router violations, hold slack or the fast
 corner (BC) of these units, and the requirement that every unit closes at
 both corners is unmet until they run. Only the smoke test has

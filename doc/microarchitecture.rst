@@ -359,8 +359,10 @@ tgr_enc
 ================================  ====  ======================================
 Port                              Dir   Meaning
 ================================  ====  ======================================
-i_item_valid, i_item; o_item_ready i/o  event items
-o_word_valid, o_word; i_word_ready o/i  lane words
+i_item_valid, i_item              in    event items
+o_item_ready                      out   event items
+o_word_valid, o_word              out   lane words
+i_word_ready                      in    lane words
 ================================  ====  ======================================
 
 tgr_lane
@@ -369,7 +371,8 @@ tgr_lane
 ================================  ====  ======================================
 Port                              Dir   Meaning
 ================================  ====  ======================================
-i_word_valid, i_word; o_word_ready i/o  lane words
+i_word_valid, i_word              in    lane words
+o_word_ready                      out   lane words
 i_prbs                            in    PRBS mode requested
 i_svc_valid, i_svc; o_svc_ready   i/o   service frames
 o_lane_valid, o_lane_block        out   66-bit blocks
@@ -409,11 +412,11 @@ Directory     tgr_bucket  512 x 37 + 512 valid      ``tgr_ram_1r1w``,
                           flops                     fakeregfile_128x64
 Held ring     tgr_expire  128 x 38                  ``tgr_ram_1r1w``,
                                                     fakeregfile_128x64
-Free pool     tgr_alloc   head, tail, count, empty, flops
-                          fresh pointer, 8-entry
-                          pool
-Trigger       tgr_trig    32 served + 64 descriptors  flops
-queues
+Free pool     tgr_alloc   head, tail, count,        flops
+                          empty flag, fresh
+                          pointer, 8-entry pool
+Trigger       tgr_trig    32 served, 64             flops
+queues                    descriptors
 ============  ==========  ========================  =======================
 
 An entry is named by ``{row, bank}`` inside its group, so consecutive fresh

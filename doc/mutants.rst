@@ -134,20 +134,20 @@ numbers of seven rows (alloc, bucket and csr) were moved to follow their
 statements after edits above them, and those rows were run again. Every row
 was killed except ``m19``, which was proved equivalent.
 
-======  ======  ========  ==========  =========
-Unit    Rows    Killed    Equivalent  Survived
-======  ======  ========  ==========  =========
-alloc   3       3         0           0
-bucket  2       2         0           0
-csr     2       2         0           0
-enc     2       2         0           0
-evb     2       2         0           0
-expire  2       2         0           0
-ingress 3       3         0           0
-lane    2       2         0           0
-trig    7       6         1           0
-walk    5       5         0           0
-======  ======  ========  ==========  =========
+=======  ======  ========  ==========  =========
+Unit     Rows    Killed    Equivalent  Survived
+=======  ======  ========  ==========  =========
+alloc    3       3         0           0
+bucket   2       2         0           0
+csr      2       2         0           0
+enc      2       2         0           0
+evb      2       2         0           0
+expire   2       2         0           0
+ingress  3       3         0           0
+lane     2       2         0           0
+trig     7       6         1           0
+walk     5       5         0           0
+=======  ======  ========  ==========  =========
 
 ``m19`` changes ``covered_age_r <= latency`` to ``covered_age_r < latency``
 in the row count of trigger admission. When the two are equal, both

@@ -53,18 +53,18 @@ cycles while events are due and the lane is free.
 Settings
 --------
 
-==================  =========  ===============================================
-Plusarg             Default    Meaning
-==================  =========  ===============================================
-``+test=NAME``      smoke      test to run
-``+seed=N``         1          stimulus seed (``+verilator+seed+N`` if absent)
-``+hits=N``         12         mean region hits per crossing
-``+drain=N``        64         largest drain delay in crossings
-``+trig_spacing=N`` 40         mean crossings between random triggers
-``+stall=N``        0          percentage of cycles the lane is stalled
-``+crossings=N``    per test   length of the main traffic phase
-``+verbose``        off        print every event as it is matched
-==================  =========  ===============================================
+=====================  =========  ===============================================
+Plusarg                Default    Meaning
+=====================  =========  ===============================================
+``+test=NAME``         smoke      test to run
+``+seed=N``            1          stimulus seed (``+verilator+seed+N`` if absent)
+``+hits=N``            12         mean region hits per crossing
+``+drain=N``           64         largest drain delay in crossings
+``+trig_spacing=N``    40         mean crossings between random triggers
+``+stall=N``           0          percentage of cycles the lane is stalled
+``+crossings=N``       per test   length of the main traffic phase
+``+verbose``           off        print every event as it is matched
+=====================  =========  ===============================================
 
 Build the testbench with ``--x-initial unique --x-assign unique`` so that
 ``+verilator+rand+reset+2`` gives the random initial state that

@@ -95,7 +95,7 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137 ps, 168,687 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation | `tgr_lane`, `tgr_csr`, `tgr_enc`: setup +473 ps or more, hold +13 ps or more, 0 violations | `make pnr PNR_UNITS=...` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_expire`: setup +473 ps or more, hold +13 ps or more, 0 violations | `make pnr PNR_UNITS=...` |
 | Synthesized netlist in a top-level test | passes | `smoke` passes on seeds 1 to 4 | `make -C syn gl-test` |
 
 The formal proofs are bounded at depths 12 to 17 cycles, and the Murphi
@@ -108,7 +108,7 @@ The synthesis figures are taken before placement, without wire loads, and
 
 | Issue | Reason |
 |---|---|
-| `make pnr` has run on three units only | `tgr_lane`, `tgr_csr` and `tgr_enc` route with no violations and positive setup and hold slack at both corners. The seven larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
+| `make pnr` has run on four units only | `tgr_lane`, `tgr_csr`, `tgr_enc` and `tgr_expire` route with no violations and positive setup and hold slack at both corners. The six larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
 | Formal proofs are bounded | `abc pdr` did not converge within about seven minutes on the list-path harness, so conservation is proved to 12 cycles and single allocation to 17. |
 | A squashed prefetch read can be counted | After an uncorrectable free-list link, the prefetch read issued in the same cycle is discarded, but the bucket still counts its response in CORRECTED or UNCORRECTABLE. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
