@@ -16,6 +16,7 @@ module tgr_alloc_group
     input  logic                       i_pf_grant,
     input  logic         [ENTRY_W-1:0] i_lnk_next,
     input  logic                       i_lnk_double,
+    output logic                       o_pf_expect,
     output logic                       o_sw_valid,
     output logic         [ENTRY_W-1:0] o_sw_entry,
     output logic         [ENTRY_W-1:0] o_sw_next,
@@ -158,6 +159,7 @@ module tgr_alloc_group
       (read_wait_r ? (count_r > TWO_ENTRIES) : (count_r >= TWO_ENTRIES));
   assign o_pf_entry = read_wait_r ? i_lnk_next : head_r;
   assign read_wait_nxt = o_pf_valid && i_pf_grant && !resp_bad;
+  assign o_pf_expect = read_wait_r;
 
   // Handle splice request
   assign o_spl_ready = drained || i_sw_ready;

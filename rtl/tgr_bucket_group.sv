@@ -18,6 +18,7 @@ module tgr_bucket_group
     output logic       [ENTRY_W-1:0] o_lnk_next,
     output logic                     o_lnk_single,
     output logic                     o_lnk_double,
+    input  logic                     i_pf_expect,
     input  logic                     i_sw_valid,
     input  logic       [ENTRY_W-1:0] i_sw_entry,
     input  logic       [ENTRY_W-1:0] i_sw_next,
@@ -84,6 +85,8 @@ module tgr_bucket_group
   logic                        splice_take;
   logic                        prio_walk_r;
   logic                        rsp_valid_r;
+  logic                        rsp_prefetch_r;
+  logic                        rsp_counted;
   logic       [   ENTRY_W-1:0] dec_next;
   logic                        dec_single;
   logic                        dec_double;
@@ -242,10 +245,12 @@ module tgr_bucket_group
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prio_walk_r <= 1'b0;
-      rsp_valid_r <= 1'b0;
+      prio_walk_r    <= 1'b0;
+      rsp_valid_r    <= 1'b0;
+      rsp_prefetch_r <= 1'b0;
     end else begin
-      rsp_valid_r <= lnk_rd_en;
+      rsp_valid_r    <= lnk_rd_en;
+      rsp_prefetch_r <= o_pf_grant;
       if (o_pf_grant) begin
         prio_walk_r <= 1'b1;
       end else if (o_wk_grant) begin
@@ -284,15 +289,19 @@ module tgr_bucket_group
   assign o_lnk_double = rsp_valid_r && dec_double;
 
   // Count link errors
+  // A prefetch read issued behind an uncorrectable pointer is squashed by the
+  // allocator, so its response is counted only when the allocator expects it.
   // The pulses lag the response by a cycle to keep the counters off the
   // decoder path.
+  assign rsp_counted = !rsp_prefetch_r || i_pf_expect;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       corrected_r     <= 1'b0;
       uncorrectable_r <= 1'b0;
     end else begin
-      corrected_r     <= o_lnk_single;
-      uncorrectable_r <= o_lnk_double;
+      corrected_r     <= o_lnk_single && rsp_counted;
+      uncorrectable_r <= o_lnk_double && rsp_counted;
     end
   end
 

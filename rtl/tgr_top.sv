@@ -66,6 +66,7 @@ module tgr_top
   logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] lnk_next;
   logic         [NUM_GROUPS-1:0]              lnk_single;
   logic         [NUM_GROUPS-1:0]              lnk_double;
+  logic         [NUM_GROUPS-1:0]              pf_expect;
   logic         [NUM_GROUPS-1:0]              sw_valid;
   logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] sw_entry;
   logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] sw_next;
@@ -158,6 +159,7 @@ module tgr_top
   logic                                       a_pf_grant          [NUM_GROUPS];
   logic         [   ENTRY_W-1:0]              a_lnk_next          [NUM_GROUPS];
   logic                                       a_lnk_double        [NUM_GROUPS];
+  logic                                       a_pf_expect         [NUM_GROUPS];
   logic                                       a_sw_valid          [NUM_GROUPS];
   logic         [   ENTRY_W-1:0]              a_sw_entry          [NUM_GROUPS];
   logic         [   ENTRY_W-1:0]              a_sw_next           [NUM_GROUPS];
@@ -181,6 +183,7 @@ module tgr_top
     assign a_pf_grant[g]     = pf_grant[g];
     assign a_lnk_next[g]     = lnk_next[g];
     assign a_lnk_double[g]   = lnk_double[g];
+    assign pf_expect[g]      = a_pf_expect[g];
     assign sw_valid[g]       = a_sw_valid[g];
     assign sw_entry[g]       = a_sw_entry[g];
     assign sw_next[g]        = a_sw_next[g];
@@ -234,6 +237,7 @@ module tgr_top
       .i_pf_grant    (a_pf_grant),
       .i_lnk_next    (a_lnk_next),
       .i_lnk_double  (a_lnk_double),
+      .o_pf_expect   (a_pf_expect),
       .o_sw_valid    (a_sw_valid),
       .o_sw_entry    (a_sw_entry),
       .o_sw_next     (a_sw_next),
@@ -266,6 +270,7 @@ module tgr_top
       .o_lnk_next     (lnk_next),
       .o_lnk_single   (lnk_single),
       .o_lnk_double   (lnk_double),
+      .i_pf_expect    (pf_expect),
       .i_sw_valid     (sw_valid),
       .i_sw_entry     (sw_entry),
       .i_sw_next      (sw_next),

@@ -37,6 +37,7 @@ module tb_alloc;
   logic pf_grant[G];
   logic [ENTRY_W-1:0] lnk_next[G];
   logic lnk_double[G];
+  logic pf_expect[G];
   logic sw_valid[G];
   logic [ENTRY_W-1:0] sw_entry[G];
   logic [ENTRY_W-1:0] sw_next[G];
@@ -66,6 +67,7 @@ module tb_alloc;
       .i_pf_grant    (pf_grant),
       .i_lnk_next    (lnk_next),
       .i_lnk_double  (lnk_double),
+      .o_pf_expect   (pf_expect),
       .o_sw_valid    (sw_valid),
       .o_sw_entry    (sw_entry),
       .o_sw_next     (sw_next),

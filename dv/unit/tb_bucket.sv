@@ -82,6 +82,7 @@ module tb_bucket;
       .o_lnk_next     (lnk_next),
       .o_lnk_single   (lnk_single),
       .o_lnk_double   (lnk_double),
+      .i_pf_expect    ('1),
       .i_sw_valid     (sw_valid),
       .i_sw_entry     (sw_entry),
       .i_sw_next      (sw_next),
