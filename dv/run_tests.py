@@ -13,7 +13,7 @@ BUILD = os.path.join(ROOT, "build", "test")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique",
-    "-O2", "-j", "0", "-CFLAGS", "-O1",
+    "-O2", "-j", os.environ.get("TGR_BUILD_JOBS", "0"), "-CFLAGS", "-O1",
 ]
 DEFAULT_TIMEOUT = 1200
 
