@@ -35,6 +35,12 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# Keep rows out of the channels between macros
+# The placement halo leaves channels of about 4.5 um between macros. A
+# row halo of 2 um left a single row in each, which global placement filled
+# and detailed placement could not legalize.
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
 
 # Corners
 export CORNER = WC
