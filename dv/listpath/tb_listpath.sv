@@ -252,6 +252,8 @@ module tb_listpath;
   int last_diff[G];
   int inj_entry[G];
   bit inj_active[G];
+  int single_flips[G];
+  int squash_entry[G];
 
   // Walk side
   int jobs[$];
@@ -297,6 +299,9 @@ module tb_listpath;
   int untriggered_busy;
   int uncorrectable_seen;
   int corrected_seen;
+  int corrected_count[G];
+  int uncorrectable_count[G];
+  int squash_seen[G];
   int flist_error_seen;
   int expire_leak_total;
   int cuts;
@@ -412,6 +417,11 @@ module tb_listpath;
       last_diff[g] = 0;
       inj_entry[g] = NO_ENTRY;
       inj_active[g] = 1'b0;
+      single_flips[g] = 0;
+      squash_entry[g] = NO_ENTRY;
+      corrected_count[g] = 0;
+      uncorrectable_count[g] = 0;
+      squash_seen[g] = 0;
       ch_active[g] = 1'b0;
       ch_pending[g] = 1'b0;
       ch_cur[g] = 0;
@@ -840,13 +850,23 @@ module tb_listpath;
       end
       if (corrected[g]) begin
         corrected_seen++;
-        report($sformatf("group %0d corrected a link with no fault injected", g));
+        corrected_count[g]++;
+        if (single_flips[g] == 0) begin
+          report($sformatf("group %0d corrected a link with no fault injected", g));
+        end
       end
       if (uncorrectable[g]) begin
         uncorrectable_seen++;
+        uncorrectable_count[g]++;
         if ((inj_entry[g] == NO_ENTRY) && (walk_fault[g] == NO_ENTRY)) begin
           report($sformatf("group %0d uncorrectable link with no fault injected", g));
         end
+      end
+
+      // Count prefetch reads issued behind an uncorrectable response
+      if (pf_valid[g] && pf_grant[g] && lnk_double[g] && (squash_entry[g] != NO_ENTRY) &&
+          (int'(pf_entry[g]) == squash_entry[g])) begin
+        squash_seen[g]++;
       end
     end
 
@@ -1291,22 +1311,35 @@ module tb_listpath;
     end
   endtask
 
-  // Flip two bits of one link word
-  task automatic corrupt_link(input int g, input int e);
+  // Flip bits of one link word
+  task automatic flip_link(input int g, input int e, input int mask);
     case (g)
       0:
       u_bucket.g_group[0].u_group.u_link_ram.g_flops.mem_r[e] =
-          u_bucket.g_group[0].u_group.u_link_ram.g_flops.mem_r[e] ^ 'h3;
+          u_bucket.g_group[0].u_group.u_link_ram.g_flops.mem_r[e] ^ mask;
       1:
       u_bucket.g_group[1].u_group.u_link_ram.g_flops.mem_r[e] =
-          u_bucket.g_group[1].u_group.u_link_ram.g_flops.mem_r[e] ^ 'h3;
+          u_bucket.g_group[1].u_group.u_link_ram.g_flops.mem_r[e] ^ mask;
       2:
       u_bucket.g_group[2].u_group.u_link_ram.g_flops.mem_r[e] =
-          u_bucket.g_group[2].u_group.u_link_ram.g_flops.mem_r[e] ^ 'h3;
+          u_bucket.g_group[2].u_group.u_link_ram.g_flops.mem_r[e] ^ mask;
       default:
       u_bucket.g_group[3].u_group.u_link_ram.g_flops.mem_r[e] =
-          u_bucket.g_group[3].u_group.u_link_ram.g_flops.mem_r[e] ^ 'h3;
+          u_bucket.g_group[3].u_group.u_link_ram.g_flops.mem_r[e] ^ mask;
     endcase
+  endtask
+
+  // Flip two check bits of one link word
+  // Bits 0 and 1 hold the overall and first Hamming parity, so the word
+  // decodes as uncorrectable with its pointer intact.
+  task automatic corrupt_link(input int g, input int e);
+    flip_link(g, e, 'h3);
+  endtask
+
+  // Flip one data bit of one link word
+  task automatic flip_link_bit(input int g, input int e);
+    flip_link(g, e, 'h8);
+    single_flips[g]++;
   endtask
 
   function automatic tb_item_t forced_record(input bit need_splice, input int expect_entry);
@@ -1701,6 +1734,131 @@ module tb_listpath;
     phase_end();
   endtask
 
+  task automatic test_flist_phantom();
+    localparam int USED_DEPTH = 20;
+    localparam int CUT_DEPTH = 24;
+    int waited;
+    bit cycled;
+    int fg;
+    int used;
+    int cut;
+    int next;
+    int first_cuts;
+    int corrected_expect[G];
+    int uncorrectable_expect[G];
+
+    // Cycle every entry of every group through the free list
+    phase_begin("flist_phantom setup");
+    advance_en = 1'b1;
+    cross_cycles = CROSSING_CYCLES;
+    close_lag = 4;
+    recs_per_cycle = G;
+    rec_pct = 100;
+    waited = 0;
+    cycled = 1'b0;
+    while (!cycled && (waited < WAIT_LIMIT)) begin
+      tick(1);
+      waited++;
+      cycled = 1'b1;
+      for (int g = 0; g < G; g++) begin
+        cycled &= (alloc_total[g] >= ENTRIES + 400);
+      end
+    end
+    if (!cycled) begin
+      report("some group never cycled its entries through the free list");
+    end
+    drain("flist_phantom setup");
+    for (int g = 0; g < G; g++) begin
+      corrected_expect[g] = 0;
+      uncorrectable_expect[g] = 0;
+      if (flist[g].size() != ENTRIES) begin
+        report(
+            $sformatf(
+            "group %0d model free list holds %0d entries, expected %0d", g, flist[g].size(), ENTRIES
+            ));
+      end
+    end
+    phase_end();
+
+    // Cut one free list per round
+    // The word after the cut is read in the cycle the cut is found and then
+    // discarded. It holds one flipped bit in the first round and two in the
+    // second, and must not be counted in either.
+    for (int round = 0; round < 2; round++) begin
+      fg = 1 + round;
+      phase_begin($sformatf("flist_phantom group %0d", fg));
+      used = flist[fg][USED_DEPTH];
+      cut  = flist[fg][CUT_DEPTH];
+      next = flist[fg][CUT_DEPTH+1];
+      flip_link_bit(fg, used);
+      corrected_expect[fg]++;
+      corrupt_link(fg, cut);
+      uncorrectable_expect[fg]++;
+      inj_entry[fg]  = cut;
+      inj_active[fg] = 1'b1;
+      if (round == 0) begin
+        flip_link_bit(fg, next);
+      end else begin
+        corrupt_link(fg, next);
+      end
+      squash_entry[fg] = next;
+      $display("tb_listpath: flist_phantom: group %0d, one bit flipped at entry %0d, two at %0d",
+               fg, used, cut);
+      $display("tb_listpath: flist_phantom: %0d bits flipped at entry %0d behind the cut",
+               (round == 0) ? 1 : 2, next);
+
+      // Allocate one record a cycle until the list is cut
+      allow_drop = 1'b1;
+      advance_en = 1'b1;
+      close_lag = 60;
+      pref_group = fg;
+      recs_per_cycle = 2;
+      rec_pct = 100;
+      trig_pct = 0;
+      first_cuts = cuts;
+      waited = 0;
+      while ((cuts == first_cuts) && (waited < 20000)) begin
+        tick(1);
+        waited++;
+      end
+      if (cuts == first_cuts) begin
+        report("the corrupted link never cut the free list");
+      end
+      tick(2000);
+      pref_group = -1;
+      drain($sformatf("flist_phantom group %0d", fg));
+      allow_drop = 1'b0;
+
+      // Compare the error pulses with the words that were used
+      $display("tb_listpath: flist_phantom: %0d prefetch reads of entry %0d behind the cut",
+               squash_seen[fg], next);
+      if (squash_seen[fg] == 0) begin
+        report($sformatf("no prefetch read of entry %0d behind the cut, case not reached", next));
+      end
+      for (int g = 0; g < G; g++) begin
+        $display("tb_listpath: flist_phantom: group %0d corrected %0d, uncorrectable %0d", g,
+                 corrected_count[g], uncorrectable_count[g]);
+        if (corrected_count[g] != corrected_expect[g]) begin
+          report($sformatf(
+                 "group %0d counted %0d corrected links, %0d were used",
+                 g,
+                 corrected_count[g],
+                 corrected_expect[g]
+                 ));
+        end
+        if (uncorrectable_count[g] != uncorrectable_expect[g]) begin
+          report($sformatf(
+                 "group %0d counted %0d uncorrectable links, %0d were used",
+                 g,
+                 uncorrectable_count[g],
+                 uncorrectable_expect[g]
+                 ));
+        end
+      end
+      phase_end();
+    end
+  endtask
+
   task automatic test_walk_trunc();
     localparam int WG = 2;
     localparam int CUT_AT = 40;
@@ -1782,6 +1940,7 @@ module tb_listpath;
       "rw_per_cycle": test_rw_per_cycle();
       "random": test_random();
       "flist_error": test_flist_error();
+      "flist_phantom": test_flist_phantom();
       "walk_trunc": test_walk_trunc();
       default: begin
         report($sformatf("unknown test %s", test));
