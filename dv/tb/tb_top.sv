@@ -1608,6 +1608,105 @@ module tb_top;
     check(!status[1], "STATUS.FLIST_ERR still set after COUNTER_CLEAR");
   endtask
 
+  // Flip bits of one link word
+  task automatic flip_link_word(int group, int entry, logic [LINK_W-1:0] mask);
+    case (group)
+      0: `TGR_LINK_WORD(0, entry) = `TGR_LINK_WORD(0, entry) ^ mask;
+      1: `TGR_LINK_WORD(1, entry) = `TGR_LINK_WORD(1, entry) ^ mask;
+      2: `TGR_LINK_WORD(2, entry) = `TGR_LINK_WORD(2, entry) ^ mask;
+      default: `TGR_LINK_WORD(3, entry) = `TGR_LINK_WORD(3, entry) ^ mask;
+    endcase
+  endtask
+
+  // Cut every free list where the read issued behind the cut meets a bad word
+  task automatic test_flist_phantom();
+    localparam int USED_ENTRY = 9;
+    localparam int CUT_ENTRY = 10;
+    localparam int NEXT_ENTRY = 11;
+    localparam logic [LINK_W-1:0] ONE_BIT = LINK_W'(1 << 3);
+    localparam logic [LINK_W-1:0] TWO_BITS = LINK_W'(3);
+    int latency = 20;
+    int waited;
+    logic [31:0] status;
+    logic [31:0] value;
+    allow_truncation = 1;
+    allow_entry_loss = 1;
+    allow_corrected = 1;
+    hits_mean = 0;
+    drain = 2;
+    start_up(latency, 1);
+    run_crossings(4);
+
+    // Arm the matrix away from the strobe edge so the next strobe takes it
+    @(negedge clk);
+    u_matrix.extra_hits = 200;
+    u_matrix.extra_crossings = 1;
+    u_fast_cmd.wait_strobes(1);
+    run_crossings(latency + 30);
+
+    // Corrupt three words of every returned list
+    // Fresh entries are handed out from entry 0, so the list of the
+    // untriggered crossing links 0, 1, 2 and so on, and its first eight
+    // entries already sit in the prefetch pool. The two bits flipped at
+    // CUT_ENTRY are check bits, so the word still points at NEXT_ENTRY. That
+    // word is read in the cycle the cut is found and is then discarded.
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      flip_link_word(group, USED_ENTRY, ONE_BIT);
+      flip_link_word(group, CUT_ENTRY, TWO_BITS);
+      flip_link_word(group, NEXT_ENTRY, (group < NUM_GROUPS / 2) ? ONE_BIT : TWO_BITS);
+    end
+    info($sformatf("link word %0d: one bit flipped in every group", USED_ENTRY));
+    info($sformatf("link word %0d: two bits flipped in every group", CUT_ENTRY));
+    info($sformatf("link word %0d: one bit flipped in groups 0 and 1, two in 2 and 3", NEXT_ENTRY));
+
+    // Use up the fresh entries at a high load
+    // No trigger is sent, so no walk takes a pool entry before the fresh
+    // entries run out and the pool drains at close to one entry a cycle.
+    apb_read(REG_STATUS, status);
+    check(!status[1], "STATUS.FLIST_ERR set before the free lists were read");
+    hits_mean = 40;
+    waited = 0;
+    while (!status[1] && waited < 1200) begin
+      u_fast_cmd.wait_strobes(20);
+      waited += 20;
+      apb_read(REG_STATUS, status);
+    end
+    info($sformatf("STATUS.FLIST_ERR %0d after %0d crossings", status[1], waited));
+    check(status[1], $sformatf("STATUS.FLIST_ERR clear after %0d crossings", waited));
+    if (status[1]) free_list_errors++;
+    run_crossings(60);
+
+    // Traffic with triggers goes on
+    hits_mean = 8;
+    u_fast_cmd.period = 10;
+    run_crossings(300);
+    drain_events();
+    check_counters();
+
+    // Count only the words that were used
+    apb_read(REG_CORRECTED, value);
+    check(value == NUM_GROUPS, $sformatf(
+          "CORRECTED reads %0d, expected %0d for word %0d of every group",
+          value,
+          NUM_GROUPS,
+          USED_ENTRY
+          ));
+    apb_read(REG_UNCORRECTABLE, value);
+    check(value == NUM_GROUPS, $sformatf(
+          "UNCORRECTABLE reads %0d, expected %0d for word %0d of every group",
+          value,
+          NUM_GROUPS,
+          CUT_ENTRY
+          ));
+    apb_read(REG_LEAKED, value);
+    check(value >= NUM_GROUPS, $sformatf("LEAKED reads %0d after %0d cuts", value, NUM_GROUPS));
+    check(scoreboard_h.truncated_events == 0, $sformatf(
+          "%0d events truncated by free-list errors", scoreboard_h.truncated_events));
+  endtask
+
   // Run every group out of entries, then recover at a light load
   task automatic test_buffer_full();
     logic [31:0] lost_hits;
@@ -1768,6 +1867,7 @@ module tb_top;
       "ecr_l1id": test_ecr_l1id();
       "scrub": test_scrub();
       "flist_error": test_flist_error();
+      "flist_phantom": test_flist_phantom();
       "buffer_full": test_buffer_full();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
