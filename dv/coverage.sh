@@ -234,6 +234,7 @@ plan_counters = {
     "Single-bit link error corrected in a walk": ["corrected events"],
     "Uncorrectable link error in a walk": ["uncorrectable walks", "truncated events"],
     "Uncorrectable link error in a free list": ["free-list errors"],
+    "Link read discarded behind a free-list cut": ["reads behind a free-list cut"],
     "COUNTER_CLEAR while counters increment": ["clears while counting"],
     "READBACK refused with four frames queued": ["readbacks refused"],
     "Readback frame of every readable register": ["all registers read back"],

@@ -1857,6 +1857,8 @@ module tb_listpath;
       end
       phase_end();
     end
+    $display("tb_listpath: cover: reads behind a free-list cut %0d",
+             squash_seen[1] + squash_seen[2]);
   endtask
 
   task automatic test_walk_trunc();
