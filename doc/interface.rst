@@ -354,11 +354,11 @@ Address  Name            Type  Reset        Meaning
 0x048    TRIG_LOST       RO    0            triggers lost
 0x04C    SKIPPED         RO    0            skipped triggers
 0x050    EVENTS          RO    0            trailers sent to the encoder
-0x054    CORRECTED       RO    0            link reads with one bit
+0x054    CORRECTED       RO    0            link words used with one bit
                                             corrected (the word is not
                                             rewritten, so a later read of
                                             it counts again)
-0x058    UNCORRECTABLE   RO    0            uncorrectable link words read
+0x058    UNCORRECTABLE   RO    0            uncorrectable link words used
 0x05C    LEAKED          RO    0            entries lost to uncorrectable
                                             links
 0x060    TRUNCATED       RO    0            events marked truncated
@@ -367,6 +367,11 @@ Address  Name            Type  Reset        Meaning
 
 Counters are 32 bits and saturate. A COUNTER_CLEAR write wins over
 increments in the same cycle.
+
+CORRECTED and UNCORRECTABLE count only the link words that the design uses.
+The free-list prefetch reads the next word in the cycle the previous word
+arrives, and when that previous word is uncorrectable the read is discarded.
+A discarded read is not counted, whatever error its word holds.
 
 Unaligned addresses count as unmapped, ``i_pprot`` is ignored, and
 ``o_prdata`` is 0 outside a read access phase.

@@ -54,7 +54,8 @@ The list protocol was model-checked before the list units were written
   append writes it.
 * The prefetch issues its next link read in the cycle the previous response
   arrives, so a group allocates one entry a cycle from its free list. A read
-  issued in the cycle an uncorrectable response arrives is squashed.
+  issued in the cycle an uncorrectable response arrives is squashed, and the
+  bucket leaves its response out of the error counts.
 * The link write is registered before the RAM. A read of the word in the
   cycle the write lands is answered from the write register, so a write
   taken in cycle ``N`` is seen by every read from cycle ``N + 1`` on.
@@ -229,6 +230,8 @@ o_op_valid[G], o_op[G]            out   bucket operations
 o_pf_valid[G], o_pf_entry[G]      out   prefetch link read
 i_pf_grant[G]                     in    prefetch link read
 i_lnk_next[G], i_lnk_double[G]    in    link read response
+o_pf_expect[G]                    out   the response of this cycle answers
+                                        a prefetch read that was not squashed
 o_sw_valid[G], o_sw_entry[G]      out   splice link write
 o_sw_next[G]; i_sw_ready[G]       o/i   splice link write
 i_spl_valid[G], i_spl_list[G]     in    splice requests
@@ -254,11 +257,14 @@ i_wk_valid[G], i_wk_entry[G]      in    walk link read
 o_wk_grant[G]                     out   walk link read
 o_lnk_next[G], o_lnk_single[G],   out   link read response
 o_lnk_double[G]
+i_pf_expect[G]                    in    the response of this cycle answers
+                                        a prefetch read that was not squashed
 i_sw_valid[G], i_sw_entry[G],     in    splice link write
 i_sw_next[G]
 o_sw_ready[G]                     out   splice link write
-o_corrected[G]                    out   a response had a corrected bit
-o_uncorrectable[G]                out   a response was uncorrectable
+o_corrected[G]                    out   a used response had a corrected
+                                        bit
+o_uncorrectable[G]                out   a used response was uncorrectable
 ================================  ====  ======================================
 
 tgr_expire

@@ -176,6 +176,15 @@ flist_error        Two bits flipped in the first 128 link words of every group
                    UNCORRECTABLE count, no event is truncated, and every
                    record missing from an event is counted in LOST_HITS and
                    not in LATE_HITS. COUNTER_CLEAR clears STATUS.FLIST_ERR.
+flist_phantom      The list of an untriggered crossing of 200 records waits on
+                   every free list as entries 0, 1, 2 and so on. One bit is
+                   flipped in link word 9 and two in word 10. Word 11 is read
+                   in the cycle the cut at word 10 is found and then
+                   discarded. It gets one flipped bit in groups 0 and 1 and
+                   two in groups 2 and 3. The fresh entries are then used up
+                   at 40 hits per crossing without triggers. CORRECTED and
+                   UNCORRECTABLE each read 4, one word per group. LEAKED
+                   counts, STATUS.FLIST_ERR is set and no event is truncated.
 buffer_full        40 hits per crossing, LATENCY 500, WINDOW 4, triggers every
                    40 crossings on average, for 1,500 crossings, so that every
                    group runs out of entries. LOST_HITS and LATE_HITS are read
@@ -235,7 +244,9 @@ Readback frame                                         smoke, counters_clear
 Every group out of entries                             buffer_full
 Single-bit link error corrected in a walk              single_error
 Uncorrectable link error in a walk                     link_error
-Uncorrectable link error in a free list                flist_error
+Uncorrectable link error in a free list                flist_error,
+                                                       flist_phantom
+Link read discarded behind a free-list cut             listpath_flist_phantom
 COUNTER_CLEAR while counters increment                 counters_clear
 READBACK refused with four frames queued               counters_clear
 Readback frame of every readable register              counters_clear
@@ -272,10 +283,11 @@ count is the number of times STATUS.FLIST_ERR was read set after being read
 clear. The BCR repair count is taken when SCRUBBED reads 2 after an upset
 injected in the cycle of a BCR strobe.
 
-The single_error, flist_error and scrub tests write into the design through
-the hierarchical paths of ``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD`` and
-``TGR_LATENCY_COPY0``). The upset of scrub is a value written into the copy
-for one cycle, not a ``force``, so that exactly one repair is expected.
+The single_error, flist_error, flist_phantom and scrub tests write into the
+design through the hierarchical paths of ``dv/tb/tb_paths.svh``
+(``TGR_LINK_WORD`` and ``TGR_LATENCY_COPY0``). The upset of scrub is a value
+written into the copy for one cycle, not a ``force``, so that exactly one
+repair is expected.
 
 The specification gives no latency between an event at a port and its count,
 and a clear that wins over an increment of the same cycle cannot be told
@@ -284,6 +296,13 @@ counters_clear test therefore bounds each reading after a clear by the late
 records taken from 32 cycles before the clear to the read, and by those taken
 from the clear to 32 cycles before the read. A clear that an increment
 blocks, or that leaves the old count, fails the bound.
+
+The ports cannot show whether the discarded read of flist_phantom was issued
+in a group, because it is issued only when the prefetch pool has room for a
+second entry. The test sends no trigger and runs at 40 hits per crossing, so
+that every pool drains at close to one entry a cycle when its free list is
+first read. The list-path test listpath_flist_phantom counts the discarded
+reads at the allocator and fails when none was issued.
 
 The first block after PRBS mode cannot be decoded, because the receiver's
 descrambler has only PRBS history. The testbench checks that it is a control

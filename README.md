@@ -110,6 +110,5 @@ The synthesis figures are taken before placement, without wire loads, and
 |---|---|
 | `make pnr` has run on four units only | `tgr_lane`, `tgr_csr`, `tgr_enc` and `tgr_expire` route with no violations and positive setup and hold slack at both corners. The six larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
 | Formal proofs are bounded | `abc pdr` did not converge within about seven minutes on the list-path harness, so conservation is proved to 12 cycles and single allocation to 17. |
-| A squashed prefetch read can be counted | After an uncorrectable free-list link, the prefetch read issued in the same cycle is discarded, but the bucket still counts its response in CORRECTED or UNCORRECTABLE. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
