@@ -1312,7 +1312,7 @@ module tb_listpath;
   endtask
 
   // Flip bits of one link word
-  task automatic flip_link(input int g, input int e, input int mask);
+  task automatic flip_link(input int g, input int e, input logic [LINK_W-1:0] mask);
     case (g)
       0:
       u_bucket.g_group[0].u_group.u_link_ram.g_flops.mem_r[e] =
