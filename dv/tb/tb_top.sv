@@ -963,6 +963,158 @@ module tb_top;
     check_counters();
   endtask
 
+  // Operating-point tests
+
+  localparam int MON_PERIOD_MIN = 32;
+  localparam int READBACK_SPACING = 10;
+  localparam int OP_CROSSINGS = 50000;
+
+  bit readbacks_running = 0;
+  bit readbacks_stopped = 1;
+  longint unsigned readbacks_written = 0;
+  longint unsigned readbacks_refused = 0;
+
+  // Write READBACK of a random readable register every READBACK_SPACING crossings on average
+  task automatic readback_traffic();
+    bit error;
+    readbacks_stopped = 0;
+    while (readbacks_running) begin
+      u_fast_cmd.wait_strobes(int'(urange(1, 2 * READBACK_SPACING - 1)));
+      if (!readbacks_running) break;
+      u_apb.write(REG_READBACK, 32'(READABLE_REGS[urange(0, $size(READABLE_REGS) - 1)]), error);
+      readbacks_written++;
+      if (error) readbacks_refused++;
+    end
+    readbacks_stopped = 1;
+  endtask
+
+  task automatic test_lane_efficiency_op();
+    int latency = 500;
+    int window = 4;
+    real fraction;
+    logic [31:0] skipped;
+    logic [31:0] trig_lost;
+    trig_spacing = 20;
+    if (crossings == 0) crossings = OP_CROSSINGS;
+    info($sformatf(
+         "operating point: LATENCY %0d WINDOW %0d, %.1f hits, drain 0 to %0d, trigger spacing %0d, %0d crossings",
+         latency,
+         window,
+         hits_mean,
+         drain,
+         trig_spacing,
+         crossings
+         ));
+    start_up(latency, window);
+
+    // Monitor at the shortest period with readbacks throughout
+    scoreboard_h.monitor_allowed = 1;
+    apb_write(REG_MON_PERIOD, MON_PERIOD_MIN);
+    apb_write(REG_LANE_CTRL, 2);
+    readbacks_running = 1;
+    fork
+      readback_traffic();
+    join_none
+
+    // Fill the buffer through the latency before the first trigger
+    run_crossings(latency + window + 10);
+
+    // Measure over the traffic phase
+    u_fast_cmd.random_triggers = 1;
+    u_lane.measure = 1;
+    run_crossings(crossings);
+    u_lane.measure = 0;
+
+    // Stop readbacks before draining so that every frame is due
+    readbacks_running = 0;
+    wait (readbacks_stopped);
+    drain_events();
+    fraction = u_lane.waiting_blocks > 0 ?
+        real'(u_lane.waiting_event_blocks) / real'(u_lane.waiting_blocks) : 0.0;
+    info($sformatf(
+         "lane efficiency %.4f over %0d blocks with event data waiting, %0d blocks in all",
+         fraction,
+         u_lane.waiting_blocks,
+         u_lane.blocks
+         ));
+    info($sformatf(
+         "service: %0d READBACK writes, %0d refused, %0d readback frames, %0d monitor frames",
+         readbacks_written,
+         readbacks_refused,
+         scoreboard_h.readback_frames,
+         scoreboard_h.monitor_frames
+         ));
+    check(u_lane.waiting_blocks > 0, "no block taken while event data waits");
+    check(fraction >= 0.95, $sformatf("lane efficiency %.4f below 0.95", fraction));
+    check(scoreboard_h.model.tally.skipped == 0, $sformatf(
+          "%0d events skipped", scoreboard_h.model.tally.skipped));
+    check(scoreboard_h.model.tally.trig_lost == 0, $sformatf(
+          "%0d triggers lost", scoreboard_h.model.tally.trig_lost));
+    check(scoreboard_h.monitor_frames > 0, "no monitor frame");
+    check(readbacks_written > readbacks_refused, "every READBACK write refused");
+
+    // Turn monitoring off so that the counter reads are quiet
+    apb_write(REG_LANE_CTRL, 0);
+    apb_read(REG_SKIPPED, skipped);
+    apb_read(REG_TRIG_LOST, trig_lost);
+    info($sformatf("SKIPPED %0d TRIG_LOST %0d", skipped, trig_lost));
+    check(skipped == 0, $sformatf("SKIPPED reads %0d", skipped));
+    check(trig_lost == 0, $sformatf("TRIG_LOST reads %0d", trig_lost));
+    check_counters();
+  endtask
+
+  // Idle header latency at LATENCY 500, WINDOW 1 to 4
+  task automatic test_latency_target_500();
+    int latency = 500;
+    int worst;
+    int worst_window;
+    hits_mean = 1;
+    drain = 2;
+    worst = 0;
+    worst_window = 0;
+    start_up(latency, 1);
+    for (int window = 1; window <= WIN_MAX; window++) begin
+      if (window > 1) begin
+        apb_write(REG_WINDOW, window);
+        u_fast_cmd.send(FC_BCR);
+      end
+
+      // Let the whole window follow the BCR
+      run_crossings(latency + window + 16);
+      scoreboard_h.header_latency_worst = 0;
+      for (int i = 0; i < 5; i++) begin
+        u_fast_cmd.send(FC_TRIG, TAG_W'(i));
+        u_fast_cmd.wait_strobes(20);
+      end
+      info($sformatf(
+           "LATENCY %0d WINDOW %0d: worst header latency %0d cycles",
+           latency,
+           window,
+           scoreboard_h.header_latency_worst
+           ));
+      check(scoreboard_h.header_latency_worst <= HEADER_LATENCY_LIMIT, $sformatf(
+            "LATENCY %0d WINDOW %0d header latency %0d cycles",
+            latency,
+            window,
+            scoreboard_h.header_latency_worst
+            ));
+      check(scoreboard_h.header_latency_worst > 0, "no header latency measured");
+      if (scoreboard_h.header_latency_worst > worst) begin
+        worst = scoreboard_h.header_latency_worst;
+        worst_window = window;
+      end
+    end
+    info($sformatf(
+         "LATENCY %0d: worst header latency %0d cycles at WINDOW %0d, limit %0d",
+         latency,
+         worst,
+         worst_window,
+         HEADER_LATENCY_LIMIT
+         ));
+    drain_events();
+    check_counters();
+  endtask
+
   task automatic test_hit_loss();
     real fraction;
     if (hits_mean > 12.0) allow_entry_loss = 1;
@@ -1859,6 +2011,8 @@ module tb_top;
       "close_edge": test_close_edge();
       "late_rule": test_late_rule();
       "lane_efficiency": test_lane_efficiency();
+      "lane_efficiency_op": test_lane_efficiency_op();
+      "latency_target_500": test_latency_target_500();
       "hit_loss_12", "hit_loss_20": test_hit_loss();
       "single_error": test_single_error();
       "counters_clear": test_counters_clear();
