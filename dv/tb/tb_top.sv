@@ -973,6 +973,16 @@ module tb_top;
   bit readbacks_stopped = 1;
   longint unsigned readbacks_written = 0;
   longint unsigned readbacks_refused = 0;
+  int pending_peak = 0;
+
+  // Track the most triggers waiting for their events while measuring
+  always @(negedge clk) begin
+    if (u_lane.measure && scoreboard_h != null) begin
+      if (scoreboard_h.model.pending.size() > pending_peak) begin
+        pending_peak = scoreboard_h.model.pending.size();
+      end
+    end
+  end
 
   // Write READBACK of a random readable register every READBACK_SPACING crossings on average
   task automatic readback_traffic();
@@ -1017,7 +1027,7 @@ module tb_top;
     join_none
 
     // Fill the buffer through the latency before the first trigger
-    run_crossings(latency + window + 10);
+    run_crossings(latency + 20);
 
     // Measure over the traffic phase
     u_fast_cmd.random_triggers = 1;
@@ -1044,6 +1054,8 @@ module tb_top;
          scoreboard_h.readback_frames,
          scoreboard_h.monitor_frames
          ));
+    info($sformatf(
+         "at most %0d triggers waiting for their events, limit %0d", pending_peak, TQ_DEPTH));
     check(u_lane.waiting_blocks > 0, "no block taken while event data waits");
     check(fraction >= 0.95, $sformatf("lane efficiency %.4f below 0.95", fraction));
     check(scoreboard_h.model.tally.skipped == 0, $sformatf(
@@ -1080,7 +1092,7 @@ module tb_top;
       end
 
       // Let the whole window follow the BCR
-      run_crossings(latency + window + 16);
+      run_crossings(latency + 20);
       scoreboard_h.header_latency_worst = 0;
       for (int i = 0; i < 5; i++) begin
         u_fast_cmd.send(FC_TRIG, TAG_W'(i));
