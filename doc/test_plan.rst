@@ -199,6 +199,83 @@ The hit-loss tests run 20,000 crossings by default. For the full figure of the
 requirements you pass ``+crossings=200000`` and three seeds, for example
 ``+test=hit_loss_12 +crossings=200000 +verilator+seed+31``.
 
+Operating point
+---------------
+
+The lane efficiency and trigger latency targets are stated for the operating
+point of the chip: one trigger per 20 crossings on average, 12 hits per
+crossing, LATENCY 500 and WINDOW 4. lane_efficiency and latency_target measure
+them under lighter conditions (LATENCY 100 without service frames, and LATENCY
+16), and the following tests measure them at the operating point.
+
+==================  ==========================================================
+Test                What it checks
+==================  ==========================================================
+lane_efficiency_op  12 hits per crossing (Poisson, drain 0 to 64 crossings),
+                    LATENCY 500, WINDOW 4, LANE_CTRL.MONITOR set with
+                    MON_PERIOD 32, and a READBACK write of a random readable
+                    register every 10 crossings on average. Triggers start
+                    520 crossings after the BCR, once the buffer holds a full
+                    latency of hits, and then come every 20 crossings on
+                    average for 50,000 crossings. The lane is never stalled.
+                    At least 95 % of the blocks taken while event data waits
+                    carry event data, no trigger is skipped or lost, and
+                    SKIPPED and TRIG_LOST read 0. Three seeds.
+latency_target_500  As latency_target at LATENCY 500. Each WINDOW from 1 to 4
+                    is activated by a BCR, and 520 crossings later five
+                    triggers are sent 20 crossings apart on the otherwise idle
+                    instance. Every header leaves within 120 cycles of its
+                    trigger strobe, and the worst value of each WINDOW is
+                    printed.
+==================  ==========================================================
+
+A block is taken *while event data waits* when the lane receiver is inside an
+event (after its header and before its trailer), or when the window of a
+trigger whose event has not yet arrived closed at least 120 cycles earlier
+(``WAIT_AFTER_CLOSE`` in ``dv/tb/tb_pkg.sv``). The efficiency is the fraction
+of those blocks that are headers, data blocks or trailers, so idles and
+service frames count against it. lane_efficiency and lane_efficiency_op use
+the same definition. The header latency is counted from the cycle that
+samples the trigger's strobe to the cycle in which the lane takes its header
+block, and only served events are counted.
+
+The lane_efficiency_op test also prints the largest number of triggers whose
+event had not arrived, as a margin against the 32 triggers that the instance
+holds in flight. A READBACK write that finds the frame queue full answers
+``o_pslverr`` and is counted as refused.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make test``. The efficiency figures come
+from the tests lane_efficiency_op, lane_efficiency_op_seed2 and
+lane_efficiency_op_seed3.
+
+====  ==========  ==============  =============  =======  ====  ======
+Seed  Efficiency  Blocks counted  Most triggers  Skipped  Lost  Result
+                                  waiting
+====  ==========  ==============  =============  =======  ====  ======
+28    96.94 %     84,211          14             0        0     pass
+29    96.94 %     84,701          16             0        0     pass
+30    96.92 %     86,997          17             0        0     pass
+====  ==========  ==============  =============  =======  ====  ======
+
+"Blocks counted" are the blocks taken while event data waits.
+
+The header latency figures come from latency_target (LATENCY 16) and
+latency_target_500 (LATENCY 500), in cycles. The requirement is 120 cycles.
+
+=======  ========  ========  ========  ========  ======
+LATENCY  WINDOW 1  WINDOW 2  WINDOW 3  WINDOW 4  Result
+=======  ========  ========  ========  ========  ======
+16       21        33        45        57        pass
+500      21        33        45        57        pass
+=======  ========  ========  ========  ========  ======
+
+The worst latency over all settings is 57 cycles, at WINDOW 4 for both
+LATENCY values. Each WINDOW adds one crossing (12 cycles), because the
+window's newest crossing closes ``W - 1`` strobes after the trigger.
+
 Checks on every test
 --------------------
 

@@ -88,8 +88,10 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 |---|---|---|---|
 | Records lost at 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | none, on each of three seeds | 0 of 2,402,465, 2,400,466 and 2,399,514 records, no event truncated | `make test` (`hit_loss_12`, `hit_loss_12_seed2`, `hit_loss_12_seed3`) |
 | Records lost at 20 hits per crossing, 200,000 crossings | under 0.1 %, every loss counted | 0 of 3,997,945 | `make test` (`hit_loss_20`) |
-| Blocks carrying event data while event data waits, one trigger per 20 crossings | at least 95 %, no trigger skipped | 99.75 % over 5,293 blocks, none skipped | `make test` (`lane_efficiency`) |
-| Header latency on an idle instance, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst | `make test` (`latency_target`) |
+| Blocks carrying event data while event data waits, one trigger per 20 crossings, LATENCY 100, no service frames | at least 95 %, no trigger skipped | 99.75 % over 5,293 blocks, none skipped | `make test` (`lane_efficiency`) |
+| Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.94 %, 96.94 % and 96.92 % over 84,211, 84,701 and 86,997 blocks, none skipped or lost, at most 17 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
+| Header latency on an idle instance, LATENCY 16, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst | `make test` (`latency_target`) |
+| Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.5 % to 0.9 % per group | `make test` (`listpath_rw_per_cycle`) |
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
