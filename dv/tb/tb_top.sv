@@ -1065,7 +1065,7 @@ module tb_top;
     check(scoreboard_h.monitor_frames > 0, "no monitor frame");
     check(readbacks_written > readbacks_refused, "every READBACK write refused");
 
-    // Turn monitoring off so that the counter reads are quiet
+    // Stop monitoring and read the trigger counters
     apb_write(REG_LANE_CTRL, 0);
     apb_read(REG_SKIPPED, skipped);
     apb_read(REG_TRIG_LOST, trig_lost);
