@@ -83,7 +83,7 @@ smoke              A few records, periodic triggers, every register default,
 random             Random LATENCY and WINDOW, 12 hits per crossing, triggers
                    every 20 crossings on average, lane stalled 20 % of the
                    time, BCR, ECR, bursts and CAL at random.
-bcid_wrap          Four BCID wraps, BCRs at irregular intervals including two
+bcid_wrap          Three BCID wraps, BCRs at irregular intervals including two
                    20 crossings apart, triggers in flight across every BCR.
 core_reset         Core reset alone in mid-traffic. A strobe (ECR) and
                    records are offered in the first cycle after it and must
@@ -336,6 +336,423 @@ PRBS mode entered and left                             prbs
 First block after a core reset                         every test
 =====================================================  ======================
 
+Requirements and their tests
+----------------------------
+
+The table below takes every feature, target and corner case of the
+requirements in turn and names the top-level tests of ``dv/tests.list`` that
+drive it, with what they check. The checks that run in every test are named
+only where they are the ones that catch a fault of that feature. The last
+column says what the ports cannot show or what no top-level test drives, which
+unit, list-path or primitive test checks it instead, and what a top-level test
+would need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 36 28
+
+   * - Requirement
+     - Top-level tests
+     - What the tests check
+     - Not shown at the top level
+   * - Ingress takes up to four records a cycle from the eight ports, four
+       times the mean load of 12 hits per crossing
+     - buffer_full, flist_phantom, counters_clear, hit_loss_20
+     - buffer_full and flist_phantom offer 40 hits per crossing and
+       counters_clear 36, which is about three records a cycle, and every
+       stored record must appear in its events. The highest load at which
+       records must be stored without loss is hit_loss_20 at 20 hits per
+       crossing.
+     - The rate is not checked at the top level, and ``interface.rst`` does
+       not state it. The unit test ingress checks four stream items a cycle
+       while groups have room and at most four grants a cycle. A top-level
+       test needs the rate in the specification, then 48 or more hits per
+       crossing at a LATENCY short enough that the buffer does not fill, and
+       a count of records taken in every cycle in which four or more ports
+       offer one.
+   * - Ingress arbitrates fairly between the ports and holds records in skid
+       buffers
+     - buffer_full, flist_phantom, counters_clear, random
+     - At 36 to 40 hits per crossing the eight ports compete for the four
+       grants. The testbench holds every record until it is taken, and the
+       model judges it by its handshake cycle, so a record that waits in a
+       skid buffer while its crossing closes must still appear in its events.
+       random runs LATENCY down to 16 (S3).
+     - Fairness is not checked at the top level, and the specification gives
+       no bound on the wait of a port. prim checks ``tgr_rr_multi`` against a
+       reference and for fairness, and ingress checks that a stalled stream
+       head stays stable.
+   * - Ingress drops and counts late records
+     - close_edge, late_rule, core_reset, counters_clear
+     - close_edge takes a record in the cycle after the closing strobe in
+       each of 16 rounds and expects exactly 16 late records. late_rule
+       releases many records after their crossing has closed. core_reset
+       sends records while the instance is unsynchronized. No late record may
+       appear in an event, and LATE_HITS and LOST_HITS are compared with the
+       model at the end of every test.
+     - None.
+   * - Ingress steers each record to the group with the most free space
+     - None.
+     - The ports cannot show the group a record went to. A record steered to
+       a group without room would be dropped and fail the loss checks of
+       hit_loss_12.
+     - No test checks that the group with the most free space is chosen. The
+       unit test ingress checks only that records go to groups with free
+       entries, and listpath_group_empty steers with the testbench's own
+       rule. A check needs an assertion in ``tgr_ingress`` or a unit check
+       that compares the steered group with the free counts of the previous
+       cycle, because the ranking is registered.
+   * - Alloc runs four groups of 4,096 entries, each with its own free list
+     - buffer_full, hit_loss_12, hit_loss_20
+     - buffer_full runs every group out of entries at 40 hits per crossing
+       and LATENCY 500. Every record missing from an event must be counted in
+       LOST_HITS and not in LATE_HITS, and once the load drops to 4 hits per
+       crossing no record may be lost. hit_loss_12 and hit_loss_20 hold 500
+       crossings of hits without a loss.
+     - The capacity of 16,384 entries is not measured. A top-level test would
+       store a known number of untriggered records just below 16,384 at
+       LATENCY 500, expect LOST_HITS to stay 0, then add records and expect
+       it to rise.
+   * - A group allocates one entry a cycle and takes back a whole list with
+       one link write
+     - hit_loss_12 (three seeds), lane_efficiency_op (three seeds)
+     - hit_loss_12 takes about 2.4 million records into 16,384 entries over
+       200,000 crossings, so it loses records unless every untriggered list
+       comes back.
+     - Neither the rate nor the single link write is visible at the ports.
+       listpath_appends measures the rate, alloc checks every splice against
+       its link write, and ``make formal`` proves conservation to a bounded
+       depth.
+   * - Bucket keeps a 512-crossing directory of four sublists per crossing
+       (head, tail, count)
+     - hit_loss_12, lane_efficiency_op, latency_target_500, latency_change
+     - At LATENCY 500 and WINDOW 4 the open crossings take 504 of the 512
+       directory slots, and every slot is reused each 512 crossings. Every
+       served event must hold exactly the stored records of its window.
+     - Head, tail and count are internal. bucket_random and the list-path
+       tests compare them with a model.
+   * - Bucket forwards back-to-back appends to one crossing
+     - Every test with records.
+     - An append lost in the pipeline shows as a hit missing from an event.
+     - No top-level test aims at it, and the ports cannot show when appends
+       meet. listpath_appends appends a record a cycle in every group into
+       one crossing, bucket_random runs an append followed by a close of the
+       same crossing 1 to 4 cycles later (M2), and listpath_close_cycle
+       pushes records in the cycle of their close.
+   * - Link RAM protected by SECDED
+     - single_error, link_error, flist_error, flist_phantom
+     - single_error flips one data bit under a stored crossing and expects
+       all 24 hits, the corrected flag and CORRECTED 1 or 2. link_error flips
+       two bits and expects one truncated event and UNCORRECTABLE above 0.
+       flist_phantom expects CORRECTED and UNCORRECTABLE of exactly 4 for the
+       free-list words used.
+     - Every double error injected at the top level is in check bits 0 and
+       1, so the pointer stays intact. A pair of flipped data bits, which
+       would give a wrong pointer, is not run at the top level.
+   * - Expire decides each crossing once its window closes and splices an
+       untriggered crossing back to the free lists
+     - close_edge, latency_change, hit_loss_12, buffer_full
+     - close_edge checks the closing cycle from both sides. latency_change
+       checks the close schedule across BCRs that change LATENCY, including
+       triggers skipped because their window has closed. hit_loss_12 and the
+       recovery phase of buffer_full lose records unless untriggered lists
+       come back.
+     - None.
+   * - A triggered crossing is held by reference counts until its last walk
+       finishes
+     - overlap_stall, cal_trigger, big_event_stall, lane_efficiency_op
+     - overlap_stall shares three crossings between two windows while the
+       lane is stalled, and both events must be exact. cal_trigger covers one
+       window twice with a TRIG and a calibration trigger on one strobe.
+       big_event_stall keeps four crossings of 600 hits held while 60 empty
+       triggers pass. lane_efficiency_op sends about 2,500 triggers and
+       allows no skip, so a row that is never freed would fail it.
+     - The counts are internal. expire_directed checks a crossing with two
+       references and the reuse of a row.
+   * - Trig holds the crossing counter and applies BCR
+     - bcid_wrap, latency_change, cal_trigger, hit_loss_12
+     - bcid_wrap sends BCRs at irregular intervals, two of them 20 crossings
+       apart, while triggers come every 8 crossings on average. The header
+       BCID and the stamp resolution across BCR epochs are compared with the
+       model.
+     - None.
+   * - Trig applies ECR to the event counter (L1ID)
+     - ecr_l1id, cal_trigger, core_reset
+     - ecr_l1id sends a script of about 400 strobes with ECR right after
+       TRIG, two ECRs in a row and TRIG right after ECR, and every header
+       must carry the L1ID counted from the script. cal_trigger puts an ECR
+       on the strobe where the calibration trigger fires and expects L1ID 0.
+     - The L1ID wrap at 65,536 is not reached. The longest run, hit_loss_12,
+       sends about 5,000 triggers. A test would send more than 65,536
+       triggers without an ECR and check the L1ID of the headers around the
+       wrap (skipped events carry it too).
+   * - Trig queues 32 triggers with their tags
+     - lost_triggers, lane_efficiency_op, every test
+     - lost_triggers sends 70 triggers at WINDOW 1 into a stalled lane. The
+       model requires the first 32 to be served, and the header lost counts
+       must match the L1ID gaps and TRIG_LOST. Every test compares the header
+       and trailer tags with the trigger's tag.
+     - None.
+   * - Trig sends a skipped-event header when the queue overflows
+     - lost_triggers, big_event_stall
+     - Triggers beyond the capacity must give a header with the skipped flag,
+       no data blocks and a trailer of 0 hits, and SKIPPED must match the
+       model. A trigger may be lost only once 32 skipped events wait.
+     - None.
+   * - Trig fires a calibration trigger CAL_DELAY crossings after a CAL
+     - cal_trigger, smoke, random
+     - cal_trigger runs 16 rounds with a random CAL_DELAY inside the window,
+       a random CAL_TAG and WINDOW 1 to 4. A second CAL while armed and a
+       CAL_TAG write after the CAL must change nothing. The firing strobe
+       carries NOP, TRIG, CAL or ECR, and events are compared with the script
+       and the model.
+     - Every top-level CAL_DELAY places the CAL crossing inside the window
+       (LATENCY to LATENCY + WINDOW - 1). Other delays in the range 1 to 511
+       are not run.
+   * - Walk runs four event walks in flight across the groups and hides the
+       SRAM latency
+     - lane_efficiency_op, lane_efficiency, latency_target_500,
+       overlap_stall
+     - Only the results at the ports: at least 95 % of blocks carry event
+       data at the operating point, and every header leaves within 120
+       cycles. overlap_stall runs two walks of overlapping windows behind a
+       stalled lane (R7).
+     - The number of walks in flight is not visible and no top-level test
+       counts it. The unit test walk runs ``tgr_walk`` with ``tgr_evb``. A
+       top-level cover would need a hierarchical path to the walk slots in
+       ``dv/tb/tb_paths.svh`` and a count of cycles with four walks busy.
+   * - Each walk is bounded by the bucket counts
+     - Every test, random_init, hit_loss_12
+     - Every test starts from a random initial state, so the link of a
+       list's last entry holds a random word that mostly decodes as
+       uncorrectable (R8). Without injected faults every test requires no
+       truncated event, UNCORRECTABLE 0, and exactly the stored records in
+       every served event.
+     - None.
+   * - Walk corrects single-bit link errors
+     - single_error
+     - As in the SECDED row. The event is served with all 24 hits, not
+       truncated, with the corrected flag in its trailer, and no later event
+       is flagged.
+     - One bit position (bit 5) of one word is flipped.
+   * - Walk marks the event truncated on an uncorrectable link error
+     - link_error
+     - Two bits flipped in the first link word of every group under a stored
+       crossing. Exactly one truncated event, with no hit that was not
+       stored, and UNCORRECTABLE counts.
+     - As in the SECDED row, the pointer of the bad word stays intact.
+   * - Event builder puts the concurrent walks back in trigger order and
+       writes headers and trailers
+     - big_event_stall, overlap_stall, every test
+     - Every event is matched against the next trigger in order. In
+       big_event_stall 60 empty events follow one event of 600 hits, so
+       later walks finish first.
+     - Whether walks finished out of order is not visible at the ports.
+   * - Encoder codes hitmaps as a binary tree, sends ToT of hit pixels only
+       and packs 64-bit words
+     - Every test, big_event_stall
+     - The lane receiver decodes every hit of random hitmaps 1 to 255. The
+       hitmap, address, offset and ToT of hit pixels are compared with the
+       stored record. The stream must decode to exactly the trailer count,
+       fill the right number of data blocks and be padded with zeros.
+     - None.
+   * - Lane frames 64b/66b blocks with the sync header and the self-synchronous
+       scrambler
+     - Every test, reset_stalled
+     - Every block must have a valid sync header, a known block type and zero
+       reserved bits after descrambling with x^58 + x^39 + 1. reset_stalled
+       checks that the first block after a core reset is an idle decoded from
+       the all-ones state.
+     - None.
+   * - Lane inserts idles
+     - Every test, lane_efficiency, lane_efficiency_op
+     - Idles must have a zero payload, and blocks must be taken every six
+       cycles while the lane is ready. The efficiency tests count idles
+       against the 95 % figure.
+     - The rule that an idle goes only when no event word or frame waits is
+       checked by the unit test lane and at the ports only through the
+       efficiency figure.
+   * - Lane sends service frames (register readback and monitoring)
+     - smoke, counters_clear, monitor, lane_efficiency_op
+     - counters_clear expects one readback frame of every readable register
+       with the value read over APB, and with the lane stalled four queued
+       frames and the fifth READBACK refused. monitor checks the counter
+       order, a spacing of 28 to 36 blocks, values that never go down, equal
+       APB reads while quiet and no frame once monitoring is off.
+     - None.
+   * - Lane offers a PRBS test mode
+     - prbs
+     - PRBS-31 payloads must check, STATUS.PRBS must follow the mode, the
+       first block after PRBS must be a control block and no event may be
+       broken.
+     - None.
+   * - CSR implements the APB4 register file
+     - smoke, counters_clear, apb_reset, every test
+     - smoke reads the configuration defaults and has every kind of bad
+       write refused (range, read-only, unmapped, partial strobe).
+       counters_clear checks unaligned accesses and reads of write-only
+       registers. Every transfer
+       must finish without wait states, and every response and predictable
+       read value must match the model.
+     - None.
+   * - CSR keeps the configuration in three voted, scrubbed copies
+     - scrub
+     - Copy 0 of the programmed LATENCY is upset for one cycle, once in a
+       quiet cycle and once in the cycle of a BCR loading a new LATENCY. The
+       copy must be repaired, LATENCY must read the programmed value,
+       SCRUBBED must count each upset once, and events must follow the
+       programmed LATENCY. SCRUBBED must read 0 in every other test.
+     - Only copy 0 of the programmed LATENCY is upset at the top level. The
+       other programmed registers, copies 1 and 2 and the active LATENCY and
+       WINDOW are upset only in unit tests (trig for an active LATENCY copy,
+       prim for the voted register). A top-level test would need a path to
+       each copy in ``dv/tb/tb_paths.svh`` and the same checks for each.
+   * - CSR changes to LATENCY and WINDOW take effect at the next BCR
+     - latency_change, apb_reset, cal_trigger, latency_target, scrub
+     - latency_change moves LATENCY from 16 to 500 and back at BCRs with
+       triggers in flight, and no trigger may be lost. After apb_reset the
+       core must keep its active values until the next BCR. cal_trigger and
+       latency_target change WINDOW at BCRs, and the header window field is
+       compared with the model.
+     - No test writes LATENCY or WINDOW in the cycle of a BCR strobe, where
+       the BCR must use the old value.
+   * - CSR counters
+     - Every test, counters_clear, monitor, buffer_full
+     - All ten counters are compared with the model at the end of every
+       test. counters_clear checks COUNTER_CLEAR, also against increments in
+       almost every cycle.
+     - Saturation at 2^32 - 1 is not reached. A test would need a path to
+       preload a counter near its limit.
+   * - Hit loss at 12 hits per crossing, drain 0 to 64 crossings, one
+       trigger per 40 crossings, WINDOW 4, LATENCY 500: no record lost and no
+       event truncated over 200,000 crossings on each of three seeds
+     - hit_loss_12, hit_loss_12_seed2, hit_loss_12_seed3
+     - Each runs 200,000 crossings with its own seed. LOST_HITS and TRUNCATED
+       must read 0, and every served event must hold exactly its stored
+       records.
+     - None.
+   * - Hit loss at 20 hits per crossing: under 0.1 % of records lost and
+       every loss counted
+     - hit_loss_20
+     - 200,000 crossings on one seed. LOST_HITS must stay under 0.1 % of the
+       records taken, every record missing from an event must be counted in
+       LOST_HITS and not in LATE_HITS, and TRUNCATED must read 0.
+     - The run loses no record, so its loss accounting is checked only
+       against zero (see Known limits). buffer_full checks the accounting
+       while records are lost, at 40 hits per crossing. hit_loss_20 runs one
+       seed, where hit_loss_12 runs three.
+   * - Lane efficiency at one trigger per 20 crossings with event data
+       waiting: at least 95 % event blocks, no trigger queue overflow
+     - lane_efficiency_op, lane_efficiency_op_seed2,
+       lane_efficiency_op_seed3, lane_efficiency
+     - At the operating point with monitor frames and readbacks, 50,000
+       crossings each, at least 95 % of the blocks taken while event data
+       waits must carry event data. No trigger may be skipped or lost, and
+       SKIPPED and TRIG_LOST must read 0. lane_efficiency does the same after
+       a backlog built behind a stall.
+     - The most triggers waiting is printed but not checked against 32. An
+       overflow would show as a skip, which fails the test.
+   * - Trigger latency on an idle instance: header within 120 cycles
+     - latency_target, latency_target_500
+     - Five triggers at each WINDOW from 1 to 4, at LATENCY 16 and 500. The
+       worst header latency of each WINDOW must be at most 120 cycles.
+     - None.
+   * - Record arriving in the cycle its crossing closes
+     - close_edge
+     - In 16 rounds over all eight ports, a record taken in the cycle of the
+       closing strobe must be stored and sent in the event of the trigger on
+       that strobe, and a record one cycle later must be late.
+     - The later decision inside the bucket is not visible.
+       listpath_close_cycle pushes records in the close cycle and finds each
+       in its crossing's list.
+   * - Two triggers one crossing apart sharing three crossings while the lane
+       is stalled
+     - overlap_stall
+     - WINDOW 4 and LATENCY 20, lane stalled for 40 crossings. Both events
+       must be served and exact after release, and no skip is allowed.
+     - None.
+   * - Counter wrap and BCR with triggers in flight
+     - bcid_wrap, latency_change
+     - The BCID wraps three times in bcid_wrap, with random triggers across
+       every BCR. latency_change changes LATENCY at BCRs with triggers every
+       12 crossings.
+     - The L1ID wrap is not reached (see the ECR row).
+   * - One group empty while the others have room
+     - None.
+     - The ports cannot show the fill of a group, and steering keeps the
+       groups even.
+     - Not driven at the top level. listpath_group_empty runs group 0 out of
+       entries and checks that no record goes to it while the others take
+       records, with the testbench steering instead of ``tgr_ingress``. The
+       unit test ingress checks that records go only to groups with free
+       entries. A top-level test
+       could cut the free list of one group only with an uncorrectable link,
+       as flist_error does for all four, and then expect no record lost for
+       entries.
+   * - Full buffer during a splice
+     - buffer_full
+     - Once every group is out of entries, entries come back only through
+       splices of untriggered crossings. The loss accounting is checked, and
+       after the load drops no record may be lost or missing.
+     - A splice into an empty free list cannot be seen at the ports.
+       listpath_full_splice counts splices taken at a free count of 0 or 1
+       and fails without one.
+   * - Uncorrectable link error ends the walk without a hang
+     - link_error
+     - The watchdog fails the test after 40,000 cycles without event data
+       while events are due. After the truncated event, 200 crossings of
+       periodic triggers must give exact events.
+     - As in the SECDED row, the pointer of the bad word stays intact, so a
+       walk that followed a wrong pointer is not tested.
+   * - Core reset alone, in mid-traffic, with transfers in the first cycle
+       after it
+     - core_reset, reset_stalled
+     - core_reset pulls the core reset for three crossings during traffic. A
+       strobe (ECR) and records come in the first cycle after it and must be
+       taken. Until the next BCR every record is late and every trigger
+       skipped. reset_stalled resets the core while a header waits behind a
+       stalled lane.
+     - None.
+   * - Register-file reset alone, in mid-traffic, with a transfer in the
+       first cycle after it
+     - apb_reset
+     - An APB read of LATENCY starts in the first cycle after the reset and
+       must return the default. Registers read their defaults, and events
+       stay exact.
+     - None.
+   * - No port accepts a transfer while the logic behind it is in reset
+     - Every test
+     - Assertions require ``o_cg_ready`` and ``o_lane_valid`` low during core
+       reset and ``o_pready`` low during register-file reset. The model
+       ignores strobes during core reset, so a strobe taken there would
+       fail the event checks.
+     - The strobes inside the reset of core_reset carry random commands, so
+       a TRIG there is not certain. No test makes an APB access during a
+       core reset.
+   * - Events leave in trigger order, each exactly once
+     - Every test, ecr_l1id, cal_trigger
+     - The scoreboard matches every event to its trigger in order and fails
+       on an event with no trigger or a trigger with no event. ecr_l1id and
+       cal_trigger also compare the events with their command script.
+     - None.
+   * - A trigger that cannot be served still gives a header marked skipped
+     - core_reset, latency_change, counters_clear, lost_triggers,
+       big_event_stall
+     - The model decides for each trigger whether it must be served or
+       skipped. Skips are reached before synchronization (core_reset,
+       counters_clear), for a closed window (latency_change) and for
+       capacity (lost_triggers, big_event_stall). A skipped event must have
+       no hits and no data blocks.
+     - None.
+   * - Header and trailer fields
+     - Every test, single_error, link_error
+     - The header tag, BCID, L1ID, window, skipped flag and lost count and
+       the trailer tag are compared in every event, and the trailer hit
+       count must equal the hits decoded. single_error checks the corrected
+       flag and link_error the truncated flag. The hit count and error flags
+       are in the trailer.
+     - None.
+
 Known limits
 ------------
 
@@ -346,7 +763,7 @@ placeholder the test cannot inject the fault, and it fails.
 The buffer_full test counts a crossing as out of entries when LOST_HITS rose
 and LATE_HITS did not since the previous crossing. The ports cannot show
 which group ran out, so the count relies on the hits being spread evenly over
-the groups at 40 hits per crossing. hit_loss_20 lost no record over 20,000
+the groups at 40 hits per crossing. hit_loss_20 lost no record over 200,000
 crossings, so the loss accounting of that test is checked only against zero.
 
 Each test prints its cover counts at its end in lines holding ``cover:``.
