@@ -3,7 +3,7 @@
 ROOT := ..
 BUILD := $(ROOT)/build/formal
 SIM_DIR := $(BUILD)/sim
-PROPERTIES := conservation free_count single_alloc reuse
+PROPERTIES := conservation free_count single_alloc reuse invariants
 SIM_SEEDS := 1 2 3 4 5 6 7 8
 SIM_CYCLES := 20000
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -3,6 +3,7 @@ conservation
 free_count
 single_alloc
 reuse
+invariants
 
 [options]
 conservation: mode bmc
@@ -13,6 +14,8 @@ single_alloc: mode bmc
 single_alloc: depth 17
 reuse: mode cover
 reuse: depth 14
+invariants: mode bmc
+invariants: depth 12
 multiclock off
 timeout 480
 
@@ -21,12 +24,14 @@ conservation: smtbmc bitwuzla
 free_count: smtbmc bitwuzla
 single_alloc: smtbmc bitwuzla
 reuse: smtbmc bitwuzla
+invariants: smtbmc bitwuzla
 
 [script]
 conservation: read_slang -D TGR_SMALL -D FORMAL -D CHECK_CONSERVATION -f files.f --top tgr_formal_listpath
 free_count: read_slang -D TGR_SMALL -D FORMAL -D CHECK_FREE_COUNT -f files.f --top tgr_formal_listpath
 single_alloc: read_slang -D TGR_SMALL -D FORMAL -D CHECK_SINGLE_ALLOC -f files.f --top tgr_formal_listpath
 reuse: read_slang -D TGR_SMALL -D FORMAL -D CHECK_REUSE -f files.f --top tgr_formal_listpath
+invariants: read_slang -D TGR_SMALL -D FORMAL -D CHECK_INVARIANTS -f files.f --top tgr_formal_listpath
 prep -top tgr_formal_listpath
 memory_map
 opt -fast

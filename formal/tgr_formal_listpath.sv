@@ -29,6 +29,13 @@ module tgr_formal_listpath
   localparam int DONE_DEPTH = CLOSE_DEPTH + 1;
   localparam int DONE_W = REFS_W + HELD_W;
   localparam logic [SUM_W-1:0] ALL_ENTRIES = SUM_W'(GROUP_ENTRIES);
+  localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1);
+  localparam int PIPE_W = 6;
+  localparam int ROW_SUM_W = REFS_W + 1;
+  localparam int CLOSE_W = SEQ_W + REFS_W + HELD_W;
+  localparam int CLOSE_PTR_W = $clog2(CLOSE_DEPTH);
+  localparam int DONE_PTR_W = $clog2(DONE_DEPTH);
+  localparam int DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
 
   // The expire's splice queue depth and message states are local to that
   // unit, so they are repeated here and must follow it. Both queue depths
@@ -38,6 +45,8 @@ module tgr_formal_listpath
   localparam int SPLICE_COUNT_W = $clog2(SPLICE_SLOTS + 1);
   localparam int DEC_PTR_W = $clog2(CLOSE_DEPTH);
   localparam int DEC_COUNT_W = $clog2(CLOSE_DEPTH + 1);
+  localparam logic [2:0] MSG_IDLE = 3'd0;
+  localparam logic [2:0] MSG_DECODE = 3'd1;
   localparam logic [2:0] MSG_FETCH = 3'd3;
   localparam logic [2:0] MSG_SPLICE = 3'd4;
 
@@ -142,6 +151,9 @@ module tgr_formal_listpath
   logic         [NUM_GROUPS-1:0][       COUNT_W-1:0]              view_list;
   logic         [NUM_GROUPS-1:0][         SUM_W-1:0]              view_pool;
   logic         [NUM_GROUPS-1:0]                                  view_s1_append;
+  logic         [NUM_GROUPS-1:0][       COUNT_W-1:0]              view_decide_out;
+  logic         [NUM_GROUPS-1:0][       COUNT_W-1:0]              view_dec_head;
+  logic         [NUM_GROUPS-1:0][       COUNT_W-1:0]              view_release;
   logic         [NUM_GROUPS-1:0][    RING_SLOTS-1:0]              view_live;
   logic         [NUM_GROUPS-1:0][    RING_SLOTS-1:0][COUNT_W-1:0] view_dir;
   logic         [NUM_GROUPS-1:0][     DEC_PTR_W-1:0]              view_dec_read;
@@ -153,6 +165,35 @@ module tgr_formal_listpath
   logic         [NUM_GROUPS-1:0][  SPLICE_SLOTS-1:0][COUNT_W-1:0] view_spl;
   logic         [NUM_GROUPS-1:0]                                  conserved;
   logic         [NUM_GROUPS-1:0]                                  count_agrees;
+
+  // Invariants
+  logic         [NUM_GROUPS-1:0]                                  inv_fresh_range;
+  logic         [NUM_GROUPS-1:0]                                  inv_empty_flag;
+  logic         [NUM_GROUPS-1:0]                                  inv_read_list;
+  logic         [NUM_GROUPS-1:0]                                  inv_read_alone;
+  logic         [NUM_GROUPS-1:0]                                  inv_pool_room;
+  logic         [NUM_GROUPS-1:0]                                  inv_forward;
+  logic         [NUM_GROUPS-1:0]                                  inv_s1_read;
+  logic         [NUM_GROUPS-1:0]                                  inv_live_count;
+  logic         [NUM_GROUPS-1:0]                                  inv_decide_balance;
+  logic         [NUM_GROUPS-1:0]                                  inv_hold_record;
+  logic         [NUM_GROUPS-1:0]                                  inv_queue_pointers;
+  logic         [NUM_GROUPS-1:0]                                  inv_fetch_word;
+  logic         [NUM_GROUPS-1:0]                                  inv_splice_filled;
+  logic         [ HELD_ROWS-1:0]                                  inv_row_refs;
+  logic                                                           inv_msg_state;
+  logic                                                           inv_release_row;
+  logic                                                           inv_close_rows;
+  logic                                                           inv_done_queue;
+  logic         [ CLOSE_PTR_W-1:0]                                view_close_read;
+  logic         [ CLOSE_PTR_W-1:0]                                view_close_write;
+  logic         [CLOSE_COUNT_W-1:0]                               view_close_level;
+  logic         [  DONE_PTR_W-1:0]                                view_done_read;
+  logic         [  DONE_PTR_W-1:0]                                view_done_write;
+  logic         [DONE_COUNT_W-1:0]                                view_done_level;
+  logic         [           2:0]                                  msg_state;
+  logic         [    HELD_W-1:0]                                  msg_row;
+  logic                                                           msg_busy;
 
   // Watched entry
   logic         [   GROUP_W-1:0]                                  watch_group_r;
@@ -167,6 +208,11 @@ module tgr_formal_listpath
   logic         [           1:0]                                  watch_uses_r;
   logic                                                           single_alloc;
   logic                                                           decide_holds_watch;
+  logic                                                           inv_watch_flight;
+  logic         [NUM_GROUPS-1:0]                                  view_watch_s1;
+  logic         [NUM_GROUPS-1:0]                                  view_watch_pooled;
+  logic                                                           inv_watch_open;
+  logic                                                           inv_watch_out;
 
   // Offer stream items
   // An offer that was not taken is held, and a marker is offered only for a
@@ -394,6 +440,11 @@ module tgr_formal_listpath
     assign view_s1_append[g] = u_bucket.g_group[g].u_group.s1_valid_r &&
         !u_bucket.g_group[g].u_group.s1_op_r.is_decide;
     assign view_live[g] = u_bucket.g_group[g].u_group.slot_live_r;
+    assign view_decide_out[g] = (u_bucket.g_group[g].u_group.decide &&
+                                 u_bucket.g_group[g].u_group.cur_live) ?
+        u_bucket.g_group[g].u_group.cur_list.count : '0;
+    assign view_dec_head[g] = u_expire.dec_head[g].list.count;
+    assign view_release[g] = u_expire.release_r[g].count;
     assign view_dec_read[g] = u_expire.g_dec[g].u_dec_fifo.rd_ptr_r;
     assign view_dec_level[g] = u_expire.g_dec[g].u_dec_fifo.count_r;
     assign view_spl_read[g] = u_expire.g_group[g].u_splice_fifo.rd_ptr_r;
@@ -435,6 +486,14 @@ module tgr_formal_listpath
   for (genvar k = 0; k < CHECKED_GROUPS; k++) begin : g_count
     logic [GROUP_W-1:0] grp;
     logic [  SUM_W-1:0] out_r;
+    logic [  SUM_W-1:0] open_r;
+    logic [  SUM_W-1:0] decided_r;
+    logic [  SUM_W-1:0] held_r;
+    logic [  SUM_W-1:0] splicing_r;
+    logic [  SUM_W-1:0] closed_count;
+    logic [  SUM_W-1:0] released_count;
+    logic               ledger_balanced;
+    logic               ledger_matches;
     logic [  SUM_W-1:0] leaked_r;
     logic [  SUM_W-1:0] free_own;
     logic [  SUM_W-1:0] in_flight;
@@ -458,6 +517,27 @@ module tgr_formal_listpath
       end else begin
         out_r    <= out_r + SUM_W'(append_now[grp]) - spl_count[grp];
         leaked_r <= leaked_r + SUM_W'(alloc_leak[grp]);
+      end
+    end
+
+    // Keep a ledger of each place
+    // Every transfer between places moves a count on the channels, so the
+    // ledger can be checked against the unit state place by place.
+    assign closed_count = u_expire.close_go ? SUM_W'(view_dec_head[grp]) : '0;
+    assign released_count = u_expire.release_go ? SUM_W'(view_release[grp]) : '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r     <= '0;
+        decided_r  <= '0;
+        held_r     <= '0;
+        splicing_r <= '0;
+      end else begin
+        open_r <= open_r + SUM_W'(view_s1_append[grp]) - SUM_W'(view_decide_out[grp]);
+        decided_r <= decided_r + SUM_W'(view_decide_out[grp]) - closed_count;
+        held_r <= held_r + (u_expire.close_write ? closed_count : '0) - released_count;
+        splicing_r <= splicing_r + (u_expire.close_write ? '0 : closed_count) + released_count -
+            spl_count[grp];
       end
     end
 
@@ -516,9 +596,244 @@ module tgr_formal_listpath
 
     // Compare with the group size
     assign placed = free_own + in_flight + open_lists + decided + held + splicing + leaked_r;
+    assign ledger_balanced = (free_count[grp] <= COUNT_W'(GROUP_ENTRIES)) &&
+        (open_r <= ALL_ENTRIES) && (decided_r <= ALL_ENTRIES) && (held_r <= ALL_ENTRIES) &&
+        (splicing_r <= ALL_ENTRIES) && (leaked_r <= ALL_ENTRIES) &&
+        (SUM_W'(free_count[grp]) + in_flight + open_r + decided_r + held_r + splicing_r +
+         leaked_r == ALL_ENTRIES);
+    assign ledger_matches = (SUM_W'(free_count[grp]) == free_own) && (open_r == open_lists) &&
+        (decided_r == decided) && (held_r == held) && (splicing_r == splicing);
     assign conserved[k] = (placed == ALL_ENTRIES);
     assign count_agrees[k] = (SUM_W'(free_count[grp]) == free_own) &&
         (SUM_W'(free_count[grp]) + out_r + SUM_W'(append_now[grp]) + leaked_r == ALL_ENTRIES);
+  end
+
+  // Tie unit state to the channels
+  // These invariants hold in every reachable state and are the strengthening
+  // that an induction step needs besides the properties. Only the watched
+  // group is checked for the ones that depend on its counts.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_invariant
+    logic [       COUNT_W-1:0] fresh;
+    logic [       COUNT_W-1:0] listed;
+    logic                      empty;
+    logic                      read_wait;
+    logic                      cut_wait;
+    logic [POOL_COUNT_W-1:0]   pooled;
+    logic                      s1_valid;
+    bucket_op_t                s1_op;
+    logic                      s1_live;
+    list_t                     dir_read;
+    logic                      fwd_valid;
+    logic [         SEQ_W-1:0] fwd_seq;
+    logic                      fwd_live;
+    list_t                     fwd_list;
+    list_t                     dir_at_s1;
+    list_t                     dir_at_fwd;
+    logic                      s1_forwarded;
+    logic [        PIPE_W-1:0] decides_ahead;
+    logic [     DEC_PTR_W-1:0] dec_write;
+    logic [  SPLICE_PTR_W-1:0] spl_write;
+    held_t                     held_read;
+    held_t                     held_at_msg;
+
+    // Read allocator state
+    assign fresh     = u_alloc.g_group[g].u_group.fresh_r;
+    assign listed    = u_alloc.g_group[g].u_group.count_r;
+    assign empty     = u_alloc.g_group[g].u_group.empty_r;
+    assign read_wait = u_alloc.g_group[g].u_group.read_wait_r;
+    assign cut_wait  = u_alloc.g_group[g].u_group.cut_wait_r;
+    assign pooled    = u_alloc.g_group[g].u_group.pool_count;
+
+    // Check free-list flags and pool room
+    assign inv_fresh_range[g] = (fresh <= COUNT_W'(GROUP_ENTRIES));
+    assign inv_empty_flag[g] = (empty == (listed == '0));
+    assign inv_read_list[g] = !(read_wait || cut_wait) || (listed >= COUNT_W'(2));
+    assign inv_read_alone[g] = !(read_wait && cut_wait);
+    assign inv_pool_room[g] = (pooled + POOL_COUNT_W'(read_wait) + POOL_COUNT_W'(cut_wait) <=
+                               POOL_COUNT_W'(POOL_DEPTH));
+
+    // Read bucket stages
+    assign s1_valid   = u_bucket.g_group[g].u_group.s1_valid_r;
+    assign s1_op      = u_bucket.g_group[g].u_group.s1_op_r;
+    assign s1_live    = u_bucket.g_group[g].u_group.s1_live_r;
+    assign dir_read   = u_bucket.g_group[g].u_group.dir_rd_data;
+    assign fwd_valid  = u_bucket.g_group[g].u_group.fwd_valid_r;
+    assign fwd_seq    = u_bucket.g_group[g].u_group.fwd_seq_r;
+    assign fwd_live   = u_bucket.g_group[g].u_group.fwd_live_r;
+    assign fwd_list   = u_bucket.g_group[g].u_group.fwd_list_r;
+    assign dir_at_s1  = list_t'(u_bucket.g_group[g].u_group.u_dir_ram.g_flops.mem_r[s1_op.seq]);
+    assign dir_at_fwd = list_t'(u_bucket.g_group[g].u_group.u_dir_ram.g_flops.mem_r[fwd_seq]);
+    assign s1_forwarded = fwd_valid && (fwd_seq == s1_op.seq);
+
+    // Check forward and update stage against the directory
+    // The forward register holds what the last update wrote, and an update
+    // that is not forwarded read a slot that was not written since.
+    assign inv_forward[g] = !fwd_valid ||
+        ((view_live[g][fwd_seq] == fwd_live) && (!fwd_live || (dir_at_fwd == fwd_list)));
+    assign inv_s1_read[g] = !s1_valid || s1_forwarded ||
+        ((s1_live == view_live[g][s1_op.seq]) && (!s1_live || (dir_read == dir_at_s1)));
+
+    always_comb begin
+      inv_live_count[g] = 1'b1;
+      for (int s = 0; s < RING_SLOTS; s++) begin
+        if (view_live[g][s] && (view_dir[g][s] == '0)) begin
+          inv_live_count[g] = 1'b0;
+        end
+      end
+    end
+
+    // Balance decides against queued closes
+    // Every close taken is a marker still to be offered, a decide op in the
+    // pipeline, or a result in the decide queue.
+    assign decides_ahead = PIPE_W'(marks_pending_r[g]) + PIPE_W'(op_valid[g] && op[g].is_decide) +
+        PIPE_W'(s1_valid && s1_op.is_decide) + PIPE_W'(dec_valid[g]) + PIPE_W'(view_dec_level[g]);
+    assign inv_decide_balance[g] = (decides_ahead == PIPE_W'(view_close_level));
+    assign inv_hold_record[g] = !hold_r[g] || !hold_item_r[g].is_close;
+
+    // Check queue pointers
+    assign dec_write = u_expire.g_dec[g].u_dec_fifo.wr_ptr_r;
+    assign spl_write = u_expire.g_group[g].u_splice_fifo.wr_ptr_r;
+    assign inv_queue_pointers[g] = (view_dec_level[g] <= DEC_COUNT_W'(CLOSE_DEPTH)) &&
+        (dec_write == view_dec_read[g] + DEC_PTR_W'(view_dec_level[g])) &&
+        (view_spl_level[g] <= SPLICE_COUNT_W'(SPLICE_SLOTS)) &&
+        (spl_write == view_spl_read[g] + SPLICE_PTR_W'(view_spl_level[g]));
+
+    // Check splices are not empty
+    always_comb begin
+      logic [SPLICE_PTR_W-1:0] offset;
+      inv_splice_filled[g] = 1'b1;
+      for (int i = 0; i < SPLICE_SLOTS; i++) begin
+        offset = SPLICE_PTR_W'(i) - view_spl_read[g];
+        if ((SPLICE_COUNT_W'(offset) < view_spl_level[g]) && (view_spl[g][i] == '0)) begin
+          inv_splice_filled[g] = 1'b0;
+        end
+      end
+    end
+
+    // Look for the watched entry
+    assign view_watch_s1[g] = s1_valid && !s1_op.is_decide && (s1_op.entry == watch_entry_r) &&
+        (s1_op.seq == watch_seq_r);
+
+    always_comb begin
+      view_watch_pooled[g] = 1'b0;
+      for (int i = 0; i < POOL_DEPTH; i++) begin
+        if (u_alloc.g_group[g].u_group.pool_valid_r[i] &&
+            (u_alloc.g_group[g].u_group.pool_entry_r[i] == watch_entry_r)) begin
+          view_watch_pooled[g] = 1'b1;
+        end
+      end
+    end
+
+    // Check the held word fetched for a release
+    assign held_read   = u_expire.held_rd_data[g];
+    assign held_at_msg = held_t'(u_expire.g_group[g].u_held_ram.g_flops.mem_r[u_expire.msg_r.row]);
+    assign inv_fetch_word[g] = (u_expire.msg_state_r != MSG_FETCH) || (held_read == held_at_msg);
+  end
+
+  // Read the close queue
+  assign view_close_read  = u_expire.u_close_fifo.rd_ptr_r;
+  assign view_close_write = u_expire.u_close_fifo.wr_ptr_r;
+  assign view_close_level = u_expire.u_close_fifo.count_r;
+  assign view_done_read   = u_done_fifo.rd_ptr_r;
+  assign view_done_write  = u_done_fifo.wr_ptr_r;
+  assign view_done_level  = u_done_fifo.count_r;
+  assign msg_state        = u_expire.msg_state_r;
+  assign msg_row          = u_expire.msg_r.row;
+  assign msg_busy         = (msg_state == MSG_FETCH) || (msg_state == MSG_SPLICE);
+
+  // Check message state
+  assign inv_msg_state = ((msg_state == MSG_IDLE) || (msg_state == MSG_DECODE) || msg_busy) &&
+      ((msg_state == MSG_IDLE) || !u_expire.msg_r.is_trunc) &&
+      (!row_free_valid || (msg_state == MSG_IDLE));
+
+  // Check references of every held row
+  // A row's references are the completions still to be offered and the one
+  // in decode. A close whose done report is on the wire has set them, and
+  // the harness has not yet taken them.
+  always_comb begin
+    logic decoding;
+    logic reported;
+    for (int r = 0; r < HELD_ROWS; r++) begin
+      decoding = (msg_state == MSG_DECODE) && (msg_row == HELD_W'(r));
+      reported = done_valid && (done_refs != '0) && (done_row == HELD_W'(r));
+      if (reported) begin
+        inv_row_refs[r] = (u_expire.refs_r[r] == done_refs) && (walk_refs_r[r] == '0) && !decoding;
+      end else begin
+        inv_row_refs[r] = (ROW_SUM_W'(u_expire.refs_r[r]) ==
+                           ROW_SUM_W'(walk_refs_r[r]) + ROW_SUM_W'(decoding));
+      end
+      if ((u_expire.refs_r[r] != '0) && !row_busy_r[r]) begin
+        inv_row_refs[r] = 1'b0;
+      end
+    end
+  end
+
+  assign inv_release_row = (!msg_busy || (row_busy_r[msg_row] && (u_expire.refs_r[msg_row] == '0))) &&
+      (!row_free_valid || (u_expire.refs_r[row_free] == '0));
+
+  // Check rows named by queued closes
+  // A triggered close waits for a row that is busy, has no references and
+  // is not being released, and no two queued closes share a row.
+  always_comb begin
+    logic [CLOSE_PTR_W-1:0] slot_i;
+    logic [CLOSE_PTR_W-1:0] slot_j;
+    logic [    REFS_W-1:0] refs_i;
+    logic [    REFS_W-1:0] refs_j;
+    logic [    HELD_W-1:0] row_i;
+    logic [    HELD_W-1:0] row_j;
+    inv_close_rows = 1'b1;
+    for (int i = 0; i < CLOSE_DEPTH; i++) begin
+      slot_i = view_close_read + CLOSE_PTR_W'(i);
+      refs_i = u_expire.u_close_fifo.mem_r[slot_i][HELD_W+:REFS_W];
+      row_i  = u_expire.u_close_fifo.mem_r[slot_i][HELD_W-1:0];
+      if ((CLOSE_COUNT_W'(i) < view_close_level) && (refs_i != '0)) begin
+        if (!row_busy_r[row_i] || (u_expire.refs_r[row_i] != '0) ||
+            (msg_busy && (msg_row == row_i)) || (row_free_valid && (row_free == row_i))) begin
+          inv_close_rows = 1'b0;
+        end
+        for (int j = i + 1; j < CLOSE_DEPTH; j++) begin
+          slot_j = view_close_read + CLOSE_PTR_W'(j);
+          refs_j = u_expire.u_close_fifo.mem_r[slot_j][HELD_W+:REFS_W];
+          row_j  = u_expire.u_close_fifo.mem_r[slot_j][HELD_W-1:0];
+          if ((CLOSE_COUNT_W'(j) < view_close_level) && (refs_j != '0) && (row_j == row_i)) begin
+            inv_close_rows = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Check the done queue against the close queue
+  // The done queue holds every queued close, behind the close whose report
+  // is on the wire.
+  always_comb begin
+    logic [DONE_PTR_W:0] done_slot;
+    logic [CLOSE_PTR_W-1:0] close_slot;
+    logic [CLOSE_W-1:0] close_word;
+    inv_done_queue = (view_close_level <= CLOSE_COUNT_W'(CLOSE_DEPTH)) &&
+        (view_close_write == view_close_read + CLOSE_PTR_W'(view_close_level)) &&
+        (view_done_read < DONE_PTR_W'(DONE_DEPTH)) && (view_done_write < DONE_PTR_W'(DONE_DEPTH)) &&
+        (view_done_level == DONE_COUNT_W'(view_close_level) + DONE_COUNT_W'(done_valid));
+    done_slot = (DONE_PTR_W + 1)'(view_done_read) + (DONE_PTR_W + 1)'(view_done_level);
+    if (done_slot >= (DONE_PTR_W + 1)'(DONE_DEPTH)) begin
+      done_slot = done_slot - (DONE_PTR_W + 1)'(DONE_DEPTH);
+    end
+    if (DONE_PTR_W'(done_slot) != view_done_write) begin
+      inv_done_queue = 1'b0;
+    end
+    for (int i = 0; i < CLOSE_DEPTH; i++) begin
+      done_slot = (DONE_PTR_W + 1)'(view_done_read) + (DONE_PTR_W + 1)'(done_valid) +
+          (DONE_PTR_W + 1)'(i);
+      if (done_slot >= (DONE_PTR_W + 1)'(DONE_DEPTH)) begin
+        done_slot = done_slot - (DONE_PTR_W + 1)'(DONE_DEPTH);
+      end
+      close_slot = view_close_read + CLOSE_PTR_W'(i);
+      close_word = u_expire.u_close_fifo.mem_r[close_slot];
+      if ((CLOSE_COUNT_W'(i) < view_close_level) &&
+          (u_done_fifo.mem_r[DONE_PTR_W'(done_slot)] != close_word[DONE_W-1:0])) begin
+        inv_done_queue = 1'b0;
+      end
+    end
   end
 
   // Follow the watched entry
@@ -580,6 +895,16 @@ module tgr_formal_listpath
     end
   end
 
+  // Place the watched entry
+  // A live entry has left the fresh range and the prefetch pool, an entry in
+  // flight sits in the bucket's update stage, and an open entry's slot is
+  // live until its decide result is on the wire.
+  assign inv_watch_flight = (watch_state_r != WATCH_FLIGHT) || view_watch_s1[watch_group_r];
+  assign inv_watch_open = (watch_state_r != WATCH_OPEN) || view_live[watch_group_r][watch_seq_r] ||
+      watch_decide;
+  assign inv_watch_out = (watch_state_r == WATCH_FREE) ||
+      ((view_fresh[watch_group_r] > COUNT_W'(watch_entry_r)) && !view_watch_pooled[watch_group_r]);
+
   assign single_alloc = !watch_append || (watch_state_r == WATCH_FREE);
   assign decide_holds_watch = !((watch_state_r == WATCH_OPEN) && watch_decide) ||
       (dec[watch_group_r].list.count != '0);
@@ -605,6 +930,36 @@ module tgr_formal_listpath
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       assert (conserved[0]);
+    end
+  end
+`endif
+
+`ifdef CHECK_INVARIANTS
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (g_count[0].ledger_balanced);
+      assert (g_count[0].ledger_matches);
+      assert (inv_fresh_range[watch_group_r]);
+      assert (inv_empty_flag[watch_group_r]);
+      assert (inv_read_list[watch_group_r]);
+      assert (inv_read_alone[watch_group_r]);
+      assert (inv_pool_room[watch_group_r]);
+      assert (inv_forward[watch_group_r]);
+      assert (inv_s1_read[watch_group_r]);
+      assert (inv_live_count[watch_group_r]);
+      assert (inv_splice_filled[watch_group_r]);
+      assert (&inv_decide_balance);
+      assert (&inv_hold_record);
+      assert (&inv_queue_pointers);
+      assert (&inv_fetch_word);
+      assert (&inv_row_refs);
+      assert (inv_msg_state);
+      assert (inv_release_row);
+      assert (inv_close_rows);
+      assert (inv_done_queue);
+      assert (inv_watch_flight);
+      assert (inv_watch_open);
+      assert (inv_watch_out);
     end
   end
 `endif
@@ -649,7 +1004,109 @@ module tgr_formal_listpath
         (SUM_W'(free_count[g]) + g_count[g].out_r + SUM_W'(append_now[g]) +
          g_count[g].leaked_r == ALL_ENTRIES))
     else $error("tgr_formal_listpath: free count of group %0d disagrees", g);
+
+    a_ledger :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_count[g].ledger_balanced && g_count[g].ledger_matches)
+    else $error("tgr_formal_listpath: ledger of group %0d disagrees with the units", g);
+
+    a_fresh_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].fresh <= COUNT_W'(GROUP_ENTRIES))
+    else $error("tgr_formal_listpath: fresh pointer of group %0d out of range", g);
+
+    a_empty_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].empty == (g_invariant[g].listed == '0))
+    else $error("tgr_formal_listpath: empty flag of group %0d disagrees", g);
+
+    a_read_list :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].read_wait || g_invariant[g].cut_wait |->
+        g_invariant[g].listed >= COUNT_W'(2))
+    else $error("tgr_formal_listpath: prefetch of group %0d on a short list", g);
+
+    a_read_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].read_wait |-> !g_invariant[g].cut_wait)
+    else $error("tgr_formal_listpath: prefetch of group %0d while a cut waits", g);
+
+    a_pool_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(g_invariant[g].pooled) + int'(g_invariant[g].read_wait) +
+        int'(g_invariant[g].cut_wait) <= POOL_DEPTH)
+    else $error("tgr_formal_listpath: pool of group %0d overbooked", g);
+
+    a_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].fwd_valid |->
+        (view_live[g][g_invariant[g].fwd_seq] == g_invariant[g].fwd_live) &&
+        (!g_invariant[g].fwd_live || (g_invariant[g].dir_at_fwd == g_invariant[g].fwd_list)))
+    else $error("tgr_formal_listpath: forward register of group %0d stale", g);
+
+    a_s1_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].s1_valid && !g_invariant[g].s1_forwarded |->
+        (g_invariant[g].s1_live == view_live[g][g_invariant[g].s1_op.seq]) &&
+        (!g_invariant[g].s1_live || (g_invariant[g].dir_read == g_invariant[g].dir_at_s1)))
+    else $error("tgr_formal_listpath: update stage of group %0d read a stale slot", g);
+
+    a_live_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_live_count[g])
+    else $error("tgr_formal_listpath: live slot of group %0d without entries", g);
+
+    a_decide_balance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].decides_ahead == PIPE_W'(view_close_level))
+    else $error("tgr_formal_listpath: decides of group %0d out of step with closes", g);
+
+    a_hold_record :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r[g] |-> !hold_item_r[g].is_close)
+    else $error("tgr_formal_listpath: close marker of group %0d held", g);
+
+    a_queue_pointers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_queue_pointers[g])
+    else $error("tgr_formal_listpath: queue pointers of group %0d disagree", g);
+
+    a_splice_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_splice_filled[g])
+    else $error("tgr_formal_listpath: empty splice queued in group %0d", g);
+
+    a_fetch_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (msg_state == MSG_FETCH) |-> (g_invariant[g].held_read == g_invariant[g].held_at_msg))
+    else $error("tgr_formal_listpath: released row of group %0d read stale", g);
   end
+
+  a_msg_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (msg_state != MSG_IDLE) |->
+      ((msg_state == MSG_DECODE) || msg_busy) && !u_expire.msg_r.is_trunc)
+  else $error("tgr_formal_listpath: message state %0d not reachable", msg_state);
+
+  a_free_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_free_valid |-> (msg_state == MSG_IDLE) && (u_expire.refs_r[row_free] == '0))
+  else $error("tgr_formal_listpath: row %0d freed while in use", row_free);
+
+  a_release_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      msg_busy |-> row_busy_r[msg_row] && (u_expire.refs_r[msg_row] == '0))
+  else $error("tgr_formal_listpath: released row %0d still referenced", msg_row);
+
+  for (genvar r = 0; r < HELD_ROWS; r++) begin : g_row_check
+    a_row_refs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_row_refs[r])
+    else $error("tgr_formal_listpath: references of held row %0d disagree", r);
+  end
+
+  a_close_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_close_rows)
+  else $error("tgr_formal_listpath: queued close names a row in use");
+
+  a_done_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_done_queue)
+  else $error("tgr_formal_listpath: done queue out of step with the close queue");
 
   a_single_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -670,6 +1127,21 @@ module tgr_formal_listpath
         watch_entry_r,
         watch_group_r
     );
+
+  a_watch_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_append |=> (watch_state_r == WATCH_FLIGHT) && inv_watch_flight)
+  else $error("tgr_formal_listpath: watched entry not in the update stage");
+
+  a_watch_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (watch_state_r == WATCH_OPEN) |-> view_live[watch_group_r][watch_seq_r] || watch_decide)
+  else $error("tgr_formal_listpath: watched entry open in a dead slot");
+
+  a_watch_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (watch_state_r != WATCH_FREE) |-> inv_watch_out)
+  else $error("tgr_formal_listpath: live watched entry still in the free pool");
 
   c_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_uses_r == 2'd2);
