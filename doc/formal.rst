@@ -5,8 +5,10 @@ The list path is the allocator, the bucket and the expire: the units that
 hand out buffer entries, chain them into crossing sublists, decide, hold and
 return them. SymbiYosys checks two things on these three units together. No
 entry is lost or duplicated (entry conservation), and no entry is handed out
-while it is still live (single allocation). Each property is also written as
-concurrent SVA and checked in Verilator on random stimulus.
+while it is still live (single allocation). A third task checks the
+invariants that a proof by induction of these properties needs. Each
+property and invariant is also written as concurrent SVA and checked in
+Verilator on random stimulus.
 
 You run everything with ``make formal`` from the repository root. Work
 folders and logs go to ``build/formal``.
@@ -74,6 +76,7 @@ single_alloc      An APPEND of the watched entry is issued only while the
 reuse (cover)     The watched entry is handed out a second time, which shows
                   that the depth reaches a complete return through the list
                   path.
+invariants        Every invariant of the next section holds.
 ================  ============================================================
 
 The watched entry is followed through the channels. It becomes live with its
@@ -85,9 +88,86 @@ that result. A held list keeps its head, because truncation is left out.
 The conservation count reads unit state by hierarchical name: the fresh
 pointer, pool flags and list count of ``tgr_alloc_group``, the slot flags,
 update stage and directory words of ``tgr_bucket_group``, and the queues,
-reference counts, held rows and message state of ``tgr_expire``. A change
-to those names or to the expire's message state encoding must be followed in
-the harness.
+reference counts, held rows and message state of ``tgr_expire``. The
+invariants also read the pool entries, free-list flags, forward register and
+update stage of the units, the pointers of every queue, and the close
+queue's words. A change to those names, to the expire's message state
+encoding or to its close word layout must be followed in the harness.
+
+Invariants
+----------
+
+A proof by induction starts from any state that meets the asserted
+properties, so it needs the properties to be strengthened by invariants that
+tie the unit state to the channels. The harness states them as the
+``inv_*`` signals and the ledger of ``g_count``, and asserts them under
+``CHECK_INVARIANTS``. They are asserted, never assumed, so every run that
+includes them also checks them. The invariants that depend on the counts of
+a group are asserted for the watched group in the proofs, and for all four
+groups in simulation.
+
+The ledger keeps one register per place of the watched group (open, decided,
+held and splicing) and moves counts between them as the channels do: an
+update-stage APPEND, a decide result, a processed close, a release and a
+splice taken by the allocator. The allocator's own ``o_free_count`` and the
+harness count of leaked entries complete it.
+
+=================  ==========================================================
+Invariant          Statement
+=================  ==========================================================
+ledger             No place of the ledger holds more than eight, and the
+                   places, the appends in flight and the leaked entries add
+                   up to eight. Each place equals the count read from the
+                   unit state, and ``o_free_count`` equals the allocator's
+                   count of fresh, pooled and listed entries.
+fresh_range        The fresh pointer is at most eight.
+empty_flag         The free-list empty flag is set exactly when the list
+                   count is zero.
+read_list          A pending prefetch read or a waiting cut has a list of
+                   at least two entries.
+read_alone         A prefetch read and a cut never wait together.
+pool_room          Pooled entries plus the pending read and cut are at most
+                   ``POOL_DEPTH``.
+forward            The bucket's forward register holds the live flag and
+                   directory word of the slot it last wrote.
+s1_read            An update that is not forwarded has read the current live
+                   flag and directory word of its slot.
+live_count         A live slot has at least one entry.
+splice_filled      Every queued splice has at least one entry.
+decide_balance     In every group, the closes in the expire's close queue
+                   equal the markers still to be offered, the decide ops in
+                   the allocator output and the update stage, the decide
+                   result on the wire and the decide queue.
+hold_record        The harness never holds a close marker.
+queue_pointers     The decide and splice queue pointers agree with their
+                   counts.
+fetch_word         In the fetch state, the held read data is the word of the
+                   row being released.
+row_refs           The references of a held row are the completions the
+                   harness still offers for it plus the one in decode, or
+                   those of a close whose done report is on the wire. A row
+                   with references is busy in the harness.
+msg_state          The message state is idle, decode, fetch or splice, no
+                   truncation is in flight, and a freed row is reported only
+                   in idle.
+release_row        A row in release is busy and has no references, and a
+                   freed row has none.
+close_rows         A queued triggered close names a busy row that has no
+                   references and is not in release, and no two queued
+                   closes name the same row.
+done_queue         The harness done queue holds the queued closes in order,
+                   behind the close whose report is on the wire.
+watch_flight,      The watched entry in flight is in the bucket's update
+watch_open,        stage. Once open, its slot stays live until its decide
+watch_out          result is on the wire. While live, it is past the fresh
+                   pointer and out of the prefetch pool.
+=================  ==========================================================
+
+The freed-row part of ``msg_state`` and ``release_row`` has its own twin,
+``a_free_after_release``.
+
+Assertion forms
+---------------
 
 Each formal property is an immediate assertion under ``ifdef FORMAL``, which
 Yosys reads. Its twin is a concurrent assertion in the ``else`` branch:
@@ -104,6 +184,8 @@ single_alloc      ``assert (single_alloc)``,          ``a_single_alloc``,
 reuse             ``cover (watch_uses_r == 2)``       ``c_reuse``, and the
                                                       testbench fails if the
                                                       entry was not reused
+invariants        one ``assert`` per ``inv_*``        ``a_`` and the invariant
+                  signal and two for the ledger       name, per group or row
 ================  ==================================  ========================
 
 The twins run in ``dv/formal_sim/tb_formal_sim.sv``, which drives the harness
@@ -116,30 +198,76 @@ besides the harness properties.
 Results
 -------
 
-Every proof is a bounded model check from reset. A depth of ``N`` covers the
-reset cycle and the ``N - 1`` cycles after it. The run times below were
-measured by ``make formal`` with two jobs in parallel, on a shared machine.
-The whole run took 3 minutes 57 seconds.
+Every task in ``make formal`` is a bounded model check from reset. A depth of
+``N`` covers the reset cycle and the ``N - 1`` cycles after it. The run times
+below were measured by ``make formal`` with two jobs in parallel, on a shared
+machine. The whole run took 6 minutes 24 seconds.
 
 ================  =======  ===============  =========================  ======
 Property          Mode     Depth            Engine                     Time
 ================  =======  ===============  =========================  ======
-conservation      bmc      12               smtbmc bitwuzla            150 s
-free_count        bmc      16               smtbmc bitwuzla            85 s
-single_alloc      bmc      17               smtbmc bitwuzla            139 s
-reuse             cover    14               smtbmc bitwuzla            66 s
-sva_twins         sim      8 x 20,000       Verilator                  21 s
+conservation      bmc      12               smtbmc bitwuzla            194 s
+free_count        bmc      16               smtbmc bitwuzla            112 s
+single_alloc      bmc      17               smtbmc bitwuzla            148 s
+reuse             cover    14               smtbmc bitwuzla            77 s
+invariants        bmc      12               smtbmc bitwuzla            124 s
+sva_twins         sim      8 x 20,000       Verilator                  44 s
                            cycles
 ================  =======  ===============  =========================  ======
 
 The depths are bounded by solver time. The time per step roughly doubles
-beyond these depths, so one more step costs several minutes. ``abc pdr`` ran
-for about seven minutes on each of the three properties (on a version of the
-harness that summed all four groups at once) without converging, so no
-unbounded result is claimed. The watched entry is first reused at step 12,
-so single allocation is checked across at least one complete return of an
-entry through the free list. Conservation at depth 12 stops one step short
-of that first reuse.
+beyond these depths, so one more step costs several minutes. The watched
+entry is first reused at step 12, so single allocation is checked across at
+least one complete return of an entry through the free list. Conservation
+and the invariants at depth 12 stop one step short of that first reuse.
+
+Induction
+~~~~~~~~~
+
+Conservation and single allocation were also tried unbounded, by
+k-induction (``mode prove`` with ``smtbmc``) and by ``abc pdr``, with the
+invariants above asserted alongside. Each run was given a fixed budget of 2
+to 10 minutes. Neither property was proved, so both remain bounded, and no
+``prove`` task is part of ``make formal``, where an undecided result would
+fail the run.
+
+==============  ==================================  ===========  ============
+Property        Engine and induction length         Budget       Result
+==============  ==================================  ===========  ============
+conservation    smtbmc yices, k = 2, 3 and 4        150 to       undecided
+                                                    600 s
+conservation    smtbmc bitwuzla, k = 2 and 4        240 s        undecided
+conservation    smtbmc boolector, k = 2             120 s        undecided
+conservation    abc pdr                             300 and      undecided
+                                                    600 s
+single_alloc    smtbmc yices, k = 3                 240 s        step fails
+                                                                 after 14 s
+single_alloc    abc pdr                             600 s        undecided
+==============  ==================================  ===========  ============
+
+Conservation stayed bounded at depth 12 because its induction step was not
+decided. Short runs at k = 2 found counterexamples to induction within
+seconds, and each one led to an invariant of the table above. Once all of
+them were asserted, no further counterexample was found, and the step did
+not finish within budget with any solver, either with the single sum of
+``conserved`` or with that sum split into the ledger places. Every step
+must show that a sum of up to nine four-bit counts over a rotating queue
+window, the live directory slots or the referenced held rows changes by
+exactly the count moved, which the bit-level solvers did not settle in
+time. Whether an invariant is still missing is not known.
+
+Single allocation stayed bounded at depth 17 because an invariant is missing
+that the harness cannot state. The counterexample to induction starts with
+the watched entry handed out by an APPEND while the same entry is also the
+head of the linked free list, and a cut then moves it into the prefetch
+pool while it is live. To exclude such states, the proof needs every entry
+to be on at most one list, and the free list to be disjoint from every open,
+decided, held and queued sublist. Those lists live in the link RAM, so the
+statement means following up to eight coded links from each head, through
+the bucket's link write register, and the harness follows one watched entry
+only. The invariants ``watch_flight``, ``watch_open`` and ``watch_out``
+cover the fresh range, the prefetch pool and the pipeline, but not the
+linked lists.
 
 ``make formal`` prints one line per property with its result, mode, depth,
 engine and time, then ``N passed, M failed``. A task that ends without a
@@ -157,4 +285,4 @@ Left out
   modeled only by the channel rules above, so a fault in those units is not
   found here.
 - Record contents and the hit buffer data path.
-- Depths beyond those in the table.
+- Depths beyond those in the table, and any unbounded result.

@@ -72,7 +72,7 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 | `make test` | unit, list-path and top-level tests | yes |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
-| `make formal` | bounded proofs of entry conservation and single allocation | yes |
+| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
 | `make synth` | synthesis of the full design on ASAP7 and its timing before placement | no |
@@ -100,7 +100,8 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_expire`: setup +473 ps or more, hold +13 ps or more, 0 violations | `make pnr PNR_UNITS=...` |
 | Synthesized netlist in a top-level test | passes | `smoke` passes on seeds 1 to 4 | `make -C syn gl-test` |
 
-The formal proofs are bounded at depths 12 to 17 cycles, and the Murphi
+The formal proofs are bounded at depths 12 to 17 cycles, including the
+induction invariants of the list path at 12, and the Murphi
 models explore about 2.5 million and 1.0 million states. The details are in
 [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
 The synthesis figures are taken before placement, without wire loads, and
@@ -111,6 +112,6 @@ The synthesis figures are taken before placement, without wire loads, and
 | Issue | Reason |
 |---|---|
 | `make pnr` has run on four units only | `tgr_lane`, `tgr_csr`, `tgr_enc` and `tgr_expire` route with no violations and positive setup and hold slack at both corners. The six larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
-| Formal proofs are bounded | `abc pdr` did not converge within about seven minutes on the list-path harness, so conservation is proved to 12 cycles and single allocation to 17. |
+| Formal proofs are bounded | Conservation is proved to 12 cycles and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
