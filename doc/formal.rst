@@ -157,10 +157,12 @@ close_rows         A queued triggered close names a busy row that has no
                    closes name the same row.
 done_queue         The harness done queue holds the queued closes in order,
                    behind the close whose report is on the wire.
-watch_flight,      The watched entry in flight is in the bucket's update
-watch_open,        stage. Once open, its slot stays live until its decide
-watch_out          result is on the wire. While live, it is past the fresh
-                   pointer and out of the prefetch pool.
+watch_flight       The watched entry in flight is in the bucket's update
+                   stage.
+watch_open         The slot of the open watched entry stays live until its
+                   decide result is on the wire.
+watch_out          The live watched entry is past the fresh pointer and out
+                   of the prefetch pool.
 =================  ==========================================================
 
 The freed-row part of ``msg_state`` and ``release_row`` has its own twin,
