@@ -166,35 +166,6 @@ module tgr_formal_listpath
   logic         [NUM_GROUPS-1:0]                                  conserved;
   logic         [NUM_GROUPS-1:0]                                  count_agrees;
 
-  // Invariants
-  logic         [NUM_GROUPS-1:0]                                  inv_fresh_range;
-  logic         [NUM_GROUPS-1:0]                                  inv_empty_flag;
-  logic         [NUM_GROUPS-1:0]                                  inv_read_list;
-  logic         [NUM_GROUPS-1:0]                                  inv_read_alone;
-  logic         [NUM_GROUPS-1:0]                                  inv_pool_room;
-  logic         [NUM_GROUPS-1:0]                                  inv_forward;
-  logic         [NUM_GROUPS-1:0]                                  inv_s1_read;
-  logic         [NUM_GROUPS-1:0]                                  inv_live_count;
-  logic         [NUM_GROUPS-1:0]                                  inv_decide_balance;
-  logic         [NUM_GROUPS-1:0]                                  inv_hold_record;
-  logic         [NUM_GROUPS-1:0]                                  inv_queue_pointers;
-  logic         [NUM_GROUPS-1:0]                                  inv_fetch_word;
-  logic         [NUM_GROUPS-1:0]                                  inv_splice_filled;
-  logic         [ HELD_ROWS-1:0]                                  inv_row_refs;
-  logic                                                           inv_msg_state;
-  logic                                                           inv_release_row;
-  logic                                                           inv_close_rows;
-  logic                                                           inv_done_queue;
-  logic         [ CLOSE_PTR_W-1:0]                                view_close_read;
-  logic         [ CLOSE_PTR_W-1:0]                                view_close_write;
-  logic         [CLOSE_COUNT_W-1:0]                               view_close_level;
-  logic         [  DONE_PTR_W-1:0]                                view_done_read;
-  logic         [  DONE_PTR_W-1:0]                                view_done_write;
-  logic         [DONE_COUNT_W-1:0]                                view_done_level;
-  logic         [           2:0]                                  msg_state;
-  logic         [    HELD_W-1:0]                                  msg_row;
-  logic                                                           msg_busy;
-
   // Watched entry
   logic         [   GROUP_W-1:0]                                  watch_group_r;
   logic         [   ENTRY_W-1:0]                                  watch_entry_r;
@@ -208,11 +179,7 @@ module tgr_formal_listpath
   logic         [           1:0]                                  watch_uses_r;
   logic                                                           single_alloc;
   logic                                                           decide_holds_watch;
-  logic                                                           inv_watch_flight;
-  logic         [NUM_GROUPS-1:0]                                  view_watch_s1;
-  logic         [NUM_GROUPS-1:0]                                  view_watch_pooled;
-  logic                                                           inv_watch_open;
-  logic                                                           inv_watch_out;
+
 
   // Offer stream items
   // An offer that was not taken is held, and a marker is offered only for a
@@ -333,7 +300,7 @@ module tgr_formal_listpath
     assign a_pf_grant[g]   = pf_grant[g];
     assign a_lnk_next[g]   = lnk_next[g];
     assign a_lnk_double[g] = lnk_double[g];
-    assign pf_expect[g] = a_pf_expect[g];
+    assign pf_expect[g]    = a_pf_expect[g];
     assign sw_valid[g]     = a_sw_valid[g];
     assign sw_entry[g]     = a_sw_entry[g];
     assign sw_next[g]      = a_sw_next[g];
@@ -523,7 +490,7 @@ module tgr_formal_listpath
     // Keep a ledger of each place
     // Every transfer between places moves a count on the channels, so the
     // ledger can be checked against the unit state place by place.
-    assign closed_count = u_expire.close_go ? SUM_W'(view_dec_head[grp]) : '0;
+    assign closed_count   = u_expire.close_go ? SUM_W'(view_dec_head[grp]) : '0;
     assign released_count = u_expire.release_go ? SUM_W'(view_release[grp]) : '0;
 
     always_ff @(posedge i_clk) begin
@@ -608,41 +575,75 @@ module tgr_formal_listpath
         (SUM_W'(free_count[grp]) + out_r + SUM_W'(append_now[grp]) + leaked_r == ALL_ENTRIES);
   end
 
+  // Invariant flags and views
+  logic [NUM_GROUPS-1:0] inv_fresh_range;
+  logic [NUM_GROUPS-1:0] inv_empty_flag;
+  logic [NUM_GROUPS-1:0] inv_read_list;
+  logic [NUM_GROUPS-1:0] inv_read_alone;
+  logic [NUM_GROUPS-1:0] inv_pool_room;
+  logic [NUM_GROUPS-1:0] inv_forward;
+  logic [NUM_GROUPS-1:0] inv_s1_read;
+  logic [NUM_GROUPS-1:0] inv_live_count;
+  logic [NUM_GROUPS-1:0] inv_decide_balance;
+  logic [NUM_GROUPS-1:0] inv_hold_record;
+  logic [NUM_GROUPS-1:0] inv_queue_pointers;
+  logic [NUM_GROUPS-1:0] inv_fetch_word;
+  logic [NUM_GROUPS-1:0] inv_splice_filled;
+  logic [HELD_ROWS-1:0] inv_row_refs;
+  logic inv_msg_state;
+  logic inv_release_row;
+  logic inv_close_rows;
+  logic inv_done_queue;
+  logic [CLOSE_PTR_W-1:0] view_close_read;
+  logic [CLOSE_PTR_W-1:0] view_close_write;
+  logic [CLOSE_COUNT_W-1:0] view_close_level;
+  logic [DONE_PTR_W-1:0] view_done_read;
+  logic [DONE_PTR_W-1:0] view_done_write;
+  logic [DONE_COUNT_W-1:0] view_done_level;
+  logic [2:0] msg_state;
+  logic [HELD_W-1:0] msg_row;
+  logic msg_busy;
+  logic [NUM_GROUPS-1:0] view_watch_s1;
+  logic [NUM_GROUPS-1:0] view_watch_pooled;
+  logic inv_watch_flight;
+  logic inv_watch_open;
+  logic inv_watch_out;
+
   // Tie unit state to the channels
   // These invariants hold in every reachable state and are the strengthening
   // that an induction step needs besides the properties. Only the watched
   // group is checked for the ones that depend on its counts.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_invariant
-    logic [       COUNT_W-1:0] fresh;
-    logic [       COUNT_W-1:0] listed;
-    logic                      empty;
-    logic                      read_wait;
-    logic                      cut_wait;
-    logic [POOL_COUNT_W-1:0]   pooled;
-    logic                      s1_valid;
-    bucket_op_t                s1_op;
-    logic                      s1_live;
-    list_t                     dir_read;
-    logic                      fwd_valid;
-    logic [         SEQ_W-1:0] fwd_seq;
-    logic                      fwd_live;
-    list_t                     fwd_list;
-    list_t                     dir_at_s1;
-    list_t                     dir_at_fwd;
-    logic                      s1_forwarded;
-    logic [        PIPE_W-1:0] decides_ahead;
-    logic [     DEC_PTR_W-1:0] dec_write;
-    logic [  SPLICE_PTR_W-1:0] spl_write;
-    held_t                     held_read;
-    held_t                     held_at_msg;
+    logic       [     COUNT_W-1:0] fresh;
+    logic       [     COUNT_W-1:0] listed;
+    logic                          empty;
+    logic                          read_wait;
+    logic                          cut_wait;
+    logic       [POOL_COUNT_W-1:0] pooled;
+    logic                          s1_valid;
+    bucket_op_t                    s1_op;
+    logic                          s1_live;
+    list_t                         dir_read;
+    logic                          fwd_valid;
+    logic       [       SEQ_W-1:0] fwd_seq;
+    logic                          fwd_live;
+    list_t                         fwd_list;
+    list_t                         dir_at_s1;
+    list_t                         dir_at_fwd;
+    logic                          s1_forwarded;
+    logic       [      PIPE_W-1:0] decides_ahead;
+    logic       [   DEC_PTR_W-1:0] dec_write;
+    logic       [SPLICE_PTR_W-1:0] spl_write;
+    held_t                         held_read;
+    held_t                         held_at_msg;
 
     // Read allocator state
-    assign fresh     = u_alloc.g_group[g].u_group.fresh_r;
-    assign listed    = u_alloc.g_group[g].u_group.count_r;
-    assign empty     = u_alloc.g_group[g].u_group.empty_r;
+    assign fresh = u_alloc.g_group[g].u_group.fresh_r;
+    assign listed = u_alloc.g_group[g].u_group.count_r;
+    assign empty = u_alloc.g_group[g].u_group.empty_r;
     assign read_wait = u_alloc.g_group[g].u_group.read_wait_r;
-    assign cut_wait  = u_alloc.g_group[g].u_group.cut_wait_r;
-    assign pooled    = u_alloc.g_group[g].u_group.pool_count;
+    assign cut_wait = u_alloc.g_group[g].u_group.cut_wait_r;
+    assign pooled = u_alloc.g_group[g].u_group.pool_count;
 
     // Check free-list flags and pool room
     assign inv_fresh_range[g] = (fresh <= COUNT_W'(GROUP_ENTRIES));
@@ -653,15 +654,15 @@ module tgr_formal_listpath
                                POOL_COUNT_W'(POOL_DEPTH));
 
     // Read bucket stages
-    assign s1_valid   = u_bucket.g_group[g].u_group.s1_valid_r;
-    assign s1_op      = u_bucket.g_group[g].u_group.s1_op_r;
-    assign s1_live    = u_bucket.g_group[g].u_group.s1_live_r;
-    assign dir_read   = u_bucket.g_group[g].u_group.dir_rd_data;
-    assign fwd_valid  = u_bucket.g_group[g].u_group.fwd_valid_r;
-    assign fwd_seq    = u_bucket.g_group[g].u_group.fwd_seq_r;
-    assign fwd_live   = u_bucket.g_group[g].u_group.fwd_live_r;
-    assign fwd_list   = u_bucket.g_group[g].u_group.fwd_list_r;
-    assign dir_at_s1  = list_t'(u_bucket.g_group[g].u_group.u_dir_ram.g_flops.mem_r[s1_op.seq]);
+    assign s1_valid = u_bucket.g_group[g].u_group.s1_valid_r;
+    assign s1_op = u_bucket.g_group[g].u_group.s1_op_r;
+    assign s1_live = u_bucket.g_group[g].u_group.s1_live_r;
+    assign dir_read = u_bucket.g_group[g].u_group.dir_rd_data;
+    assign fwd_valid = u_bucket.g_group[g].u_group.fwd_valid_r;
+    assign fwd_seq = u_bucket.g_group[g].u_group.fwd_seq_r;
+    assign fwd_live = u_bucket.g_group[g].u_group.fwd_live_r;
+    assign fwd_list = u_bucket.g_group[g].u_group.fwd_list_r;
+    assign dir_at_s1 = list_t'(u_bucket.g_group[g].u_group.u_dir_ram.g_flops.mem_r[s1_op.seq]);
     assign dir_at_fwd = list_t'(u_bucket.g_group[g].u_group.u_dir_ram.g_flops.mem_r[fwd_seq]);
     assign s1_forwarded = fwd_valid && (fwd_seq == s1_op.seq);
 
@@ -725,21 +726,21 @@ module tgr_formal_listpath
     end
 
     // Check the held word fetched for a release
-    assign held_read   = u_expire.held_rd_data[g];
+    assign held_read = u_expire.held_rd_data[g];
     assign held_at_msg = held_t'(u_expire.g_group[g].u_held_ram.g_flops.mem_r[u_expire.msg_r.row]);
     assign inv_fetch_word[g] = (u_expire.msg_state_r != MSG_FETCH) || (held_read == held_at_msg);
   end
 
   // Read the close queue
-  assign view_close_read  = u_expire.u_close_fifo.rd_ptr_r;
+  assign view_close_read = u_expire.u_close_fifo.rd_ptr_r;
   assign view_close_write = u_expire.u_close_fifo.wr_ptr_r;
   assign view_close_level = u_expire.u_close_fifo.count_r;
-  assign view_done_read   = u_done_fifo.rd_ptr_r;
-  assign view_done_write  = u_done_fifo.wr_ptr_r;
-  assign view_done_level  = u_done_fifo.count_r;
-  assign msg_state        = u_expire.msg_state_r;
-  assign msg_row          = u_expire.msg_r.row;
-  assign msg_busy         = (msg_state == MSG_FETCH) || (msg_state == MSG_SPLICE);
+  assign view_done_read = u_done_fifo.rd_ptr_r;
+  assign view_done_write = u_done_fifo.wr_ptr_r;
+  assign view_done_level = u_done_fifo.count_r;
+  assign msg_state = u_expire.msg_state_r;
+  assign msg_row = u_expire.msg_r.row;
+  assign msg_busy = (msg_state == MSG_FETCH) || (msg_state == MSG_SPLICE);
 
   // Check message state
   assign inv_msg_state = ((msg_state == MSG_IDLE) || (msg_state == MSG_DECODE) || msg_busy) &&
@@ -768,7 +769,8 @@ module tgr_formal_listpath
     end
   end
 
-  assign inv_release_row = (!msg_busy || (row_busy_r[msg_row] && (u_expire.refs_r[msg_row] == '0))) &&
+  assign inv_release_row =
+      (!msg_busy || (row_busy_r[msg_row] && (u_expire.refs_r[msg_row] == '0))) &&
       (!row_free_valid || (u_expire.refs_r[row_free] == '0));
 
   // Check rows named by queued closes
@@ -777,10 +779,10 @@ module tgr_formal_listpath
   always_comb begin
     logic [CLOSE_PTR_W-1:0] slot_i;
     logic [CLOSE_PTR_W-1:0] slot_j;
-    logic [    REFS_W-1:0] refs_i;
-    logic [    REFS_W-1:0] refs_j;
-    logic [    HELD_W-1:0] row_i;
-    logic [    HELD_W-1:0] row_j;
+    logic [     REFS_W-1:0] refs_i;
+    logic [     REFS_W-1:0] refs_j;
+    logic [     HELD_W-1:0] row_i;
+    logic [     HELD_W-1:0] row_j;
     inv_close_rows = 1'b1;
     for (int i = 0; i < CLOSE_DEPTH; i++) begin
       slot_i = view_close_read + CLOSE_PTR_W'(i);
