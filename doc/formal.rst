@@ -203,17 +203,17 @@ Results
 Every task in ``make formal`` is a bounded model check from reset. A depth of
 ``N`` covers the reset cycle and the ``N - 1`` cycles after it. The run times
 below were measured by ``make formal`` with two jobs in parallel, on a shared
-machine. The whole run took 6 minutes 24 seconds.
+machine. The whole run took 6 minutes 1 second.
 
 ================  =======  ===============  =========================  ======
 Property          Mode     Depth            Engine                     Time
 ================  =======  ===============  =========================  ======
-conservation      bmc      12               smtbmc bitwuzla            194 s
-free_count        bmc      16               smtbmc bitwuzla            112 s
-single_alloc      bmc      17               smtbmc bitwuzla            148 s
-reuse             cover    14               smtbmc bitwuzla            77 s
-invariants        bmc      12               smtbmc bitwuzla            124 s
-sva_twins         sim      8 x 20,000       Verilator                  44 s
+conservation      bmc      12               smtbmc bitwuzla            176 s
+free_count        bmc      16               smtbmc bitwuzla            86 s
+single_alloc      bmc      17               smtbmc bitwuzla            166 s
+reuse             cover    14               smtbmc bitwuzla            76 s
+invariants        bmc      12               smtbmc bitwuzla            109 s
+sva_twins         sim      8 x 20,000       Verilator                  45 s
                            cycles
 ================  =======  ===============  =========================  ======
 
