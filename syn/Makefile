@@ -26,7 +26,8 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 TOP_DIR := $(BUILD)/tgr_top
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth floorplan clean
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth unit-ports \
+        boundary floorplan clean
 
 # Refuse to run without the flow and its tools
 check-flow:
@@ -111,6 +112,50 @@ gl: check-flow
 gl-test:
 	bash gl_test.sh
 
+# Write the worst setup slack of every port at the slow corner
+# Outputs are timed from registers and macros, inputs to them, and every
+# input to output pair on its own. Slack is against the 30 % port budgets,
+# so make boundary can add up the connections between units.
+define PORTS_TCL
+proc write_ports {file_name} {
+  set starts [all_registers -clock_pins]
+  set macros [get_cells -hierarchical -filter "ref_name =~ fake*"]
+  if {[llength $$macros] > 0} {
+    set starts [concat $$starts [get_pins -of_objects $$macros -filter "is_register_clock == 1"]]
+  }
+  set out [open $$file_name w]
+  puts $$out "period [get_property [get_clocks i_clk] period]"
+
+  # Time outputs from registers and macros
+  foreach port [all_outputs] {
+    set slack([get_full_name $$port]) none
+  }
+  foreach path [find_timing_paths -from $$starts -to [all_outputs] -corner WC -group_path_count 100000] {
+    set slack([get_full_name [get_property $$path endpoint]]) [format %.1f [get_property $$path slack]]
+  }
+  foreach port [all_outputs] {
+    puts $$out "out [get_full_name $$port] $$slack([get_full_name $$port])"
+  }
+
+  # Time each input to registers, macros and outputs
+  foreach port [all_inputs -no_clocks] {
+    set worst none
+    foreach path [find_timing_paths -from $$port -corner WC -group_path_count 100000] {
+      set end [get_full_name [get_property $$path endpoint]]
+      set value [format %.1f [get_property $$path slack]]
+      if {[info exists slack($$end)]} {
+        puts $$out "thru [get_full_name $$port] $$end $$value"
+      } elseif {$$worst == "none" || $$value < $$worst} {
+        set worst $$value
+      }
+    }
+    puts $$out "in [get_full_name $$port] $$worst"
+  }
+  puts $$out end
+  close $$out
+}
+endef
+
 # Time the routed block at each corner
 # The flow's own metrics merge the corners, so the routed design is loaded
 # once more with its extracted parasitics and timed corner by corner.
@@ -127,6 +172,16 @@ foreach corner $$::env(CORNERS) {
   report_checks -path_delay max -corner $$corner -fields {fanout net}
   report_checks -path_delay min -corner $$corner -fields {fanout net}
 }
+$(PORTS_TCL)
+write_ports $$::env(REPORTS_DIR)/6_ports.rpt
+endef
+
+# Time the ports of a synthesized unit before placement
+define SYNTH_PORTS_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+$(PORTS_TCL)
+write_ports $$::env(REPORTS_DIR)/1_ports.rpt
 endef
 
 pnr-sta: check-flow
@@ -135,12 +190,16 @@ pnr-sta: check-flow
 	@for unit in $(PNR_UNITS); do \
 	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
 	  echo "pnr-sta: $$unit"; \
+	  ports=$(BUILD)/$$unit/reports/6_ports.rpt; \
+	  rm -f $$ports; \
 	  $(call ORFS,$$unit,$$size,run RUN_SCRIPT=$(BUILD)/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners) > /dev/null || exit 1; \
 	  report=$(BUILD)/$$unit/reports/6_corners.rpt; \
 	  grep -v -e "STA-1111" -e "STA-1140" -e "^read_liberty" $(BUILD)/$$unit/logs/6_corners.log > $$report; \
 	  grep -E "^worst slack" $$report; \
 	  test $$(grep -c "^worst slack" $$report) -eq 4 || { echo "pnr-sta: $$report is incomplete"; exit 1; }; \
 	  if grep -qE "^worst slack (max|min) [A-Z]+ -" $$report; then echo "pnr-sta: $$unit has negative slack"; exit 1; fi; \
+	  test "$$(tail -1 $$ports 2>/dev/null)" = end || { echo "pnr-sta: $$ports is incomplete"; exit 1; }; \
+	  echo "pnr-sta: port report in $$ports"; \
 	done
 
 # Take every unit through the flow to a routed block
@@ -171,6 +230,32 @@ unit-synth: check-flow
 	  echo "unit-synth: $$unit $$(grep -E ' cells$$' $$stat | tail -1 | awk '{print $$1}') cells," \
 	    "$$(grep -E '^ +[0-9]+ .*fake' $$stat | awk '{n += $$1} END {print n + 0}') macros"; \
 	done
+
+# Synthesize the units in PORT_UNITS alone and time their ports
+# The figures are taken before placement, with no wire load.
+PORT_UNITS ?= $(FLOOR_UNIT)
+
+unit-ports: check-flow
+	@mkdir -p $(BUILD)
+	$(file >$(BUILD)/synth_ports.tcl,$(SYNTH_PORTS_TCL))
+	@for unit in $(PORT_UNITS); do \
+	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
+	  echo "unit-ports: $$unit at $$size size, log in $(BUILD)/$$unit/logs"; \
+	  ports=$(BUILD)/$$unit/reports/1_ports.rpt; \
+	  rm -f $$ports; \
+	  $(call ORFS,$$unit,$$size,synth) > $(BUILD)/$$unit.synth.out 2>&1 || { echo "unit-ports: $$unit failed synthesis"; exit 1; }; \
+	  $(call ORFS,$$unit,$$size,run RUN_SCRIPT=$(BUILD)/synth_ports.tcl RUN_LOG_NAME_STEM=1_ports) > /dev/null || exit 1; \
+	  test "$$(tail -1 $$ports 2>/dev/null)" = end || { echo "unit-ports: $$ports is incomplete"; exit 1; }; \
+	  echo "unit-ports: port report in $$ports"; \
+	done
+
+# Check every connection between units against the port reports
+# BOUNDARY_STAGE = synth reads the reports of make unit-ports instead of the
+# routed ones, and BOUNDARY_ARGS can point at reports in other folders.
+BOUNDARY_STAGE ?= routed
+
+boundary:
+	python3 boundary.py --build $(BUILD) --stage $(BOUNDARY_STAGE) $(BOUNDARY_ARGS)
 
 # Start the smallest unit through floorplan only
 floorplan: check-flow

@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Check the timing of unit-to-unit connections from the port reports."""
+
+import argparse
+import os
+import re
+import sys
+
+PERIOD = 2083.0
+IO_DELAY = 0.30 * PERIOD
+WIRE = 150.0
+HERE = os.path.dirname(os.path.abspath(__file__))
+STAGES = {"routed": "6_ports.rpt", "synth": "1_ports.rpt"}
+
+
+class ReportError(Exception):
+    pass
+
+
+def bus(name):
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def to_slack(text, where):
+    if text == "none":
+        return None
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"{where}: slack '{text}' is not a number")
+
+
+def keep_worst(table, key, slack):
+    if slack is None:
+        table.setdefault(key, None)
+    elif table.get(key) is None or slack < table[key]:
+        table[key] = slack
+
+
+def read_report(path):
+    """Return the worst slack of every output, input and input-to-output pair."""
+    if not os.path.isfile(path):
+        raise ReportError(f"{path} is missing")
+    outputs, inputs, through = {}, {}, {}
+    period = None
+    ended = False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            where = f"{path}:{number}"
+            fields = line.split()
+            if ended:
+                raise ReportError(f"{where}: line after the end mark")
+            if fields == ["end"]:
+                ended = True
+            elif len(fields) == 2 and fields[0] == "period":
+                period = to_slack(fields[1], where)
+            elif len(fields) == 3 and fields[0] == "out":
+                keep_worst(outputs, bus(fields[1]), to_slack(fields[2], where))
+            elif len(fields) == 3 and fields[0] == "in":
+                keep_worst(inputs, bus(fields[1]), to_slack(fields[2], where))
+            elif len(fields) == 4 and fields[0] == "thru":
+                key = (bus(fields[1]), bus(fields[2]))
+                keep_worst(through, key, to_slack(fields[3], where))
+            else:
+                raise ReportError(f"{where}: unparsed line '{line.rstrip()}'")
+    if not ended:
+        raise ReportError(f"{path} has no end mark, the report is incomplete")
+    if period is None or abs(period - PERIOD) > 0.05:
+        raise ReportError(f"{path}: period {period} differs from {PERIOD}")
+    return {"out": outputs, "in": inputs, "thru": through}
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 5:
+                sys.exit(f"boundary: {path}:{number}: expected 5 tab-separated fields")
+            driver, through, load, top, closed = fields
+            if closed not in ("check", "open"):
+                sys.exit(f"boundary: {path}:{number}: unknown closure '{closed}'")
+            hops = [] if through == "-" else through.split(",")
+            rows.append({"driver": driver, "through": hops, "load": load,
+                         "top": float(top), "closed": closed})
+    return rows
+
+
+def split(name):
+    unit, _, port = name.partition(".")
+    if not port:
+        raise ReportError(f"'{name}' is not unit.port")
+    return unit, port
+
+
+def figure(reports, unit, kind, key, what):
+    if unit not in reports:
+        raise ReportError(f"no report for {unit}")
+    table = reports[unit][kind]
+    if key not in table:
+        raise ReportError(f"{unit} report has no {what}")
+    if table[key] is None:
+        raise ReportError(f"{unit} report has no timed path for {what}")
+    return table[key]
+
+
+def check_row(row, reports):
+    """Return the margin of one chain and the parts that make it up."""
+    unit, port = split(row["driver"])
+    if unit == "top":
+        start = IO_DELAY
+    else:
+        start = PERIOD - IO_DELAY - figure(reports, unit, "out", port, f"output {port}")
+    parts = [start]
+    for hop in row["through"]:
+        unit, ports = split(hop)
+        source, _, sink = ports.partition(":")
+        slack = figure(reports, unit, "thru", (source, sink), f"path {source} to {sink}")
+        parts.append(PERIOD - 2 * IO_DELAY - slack)
+    unit, port = split(row["load"])
+    parts.append(PERIOD - IO_DELAY - figure(reports, unit, "in", port, f"input {port}"))
+    wire = WIRE * (len(row["through"]) + 1)
+    total = sum(parts) + wire + row["top"]
+    return PERIOD - total, parts, wire
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default=os.path.join(HERE, "..", "build", "syn"),
+                        help="folder holding <unit>/reports")
+    parser.add_argument("--stage", choices=sorted(STAGES), default="routed")
+    parser.add_argument("--report", action="append", default=[], metavar="UNIT=PATH",
+                        help="port report of one unit, in place of the one in --build")
+    parser.add_argument("--table", default=os.path.join(HERE, "boundary.tsv"))
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    paths = {}
+    for row in rows:
+        for name in [row["driver"], row["load"]] + row["through"]:
+            unit = name.split(".")[0]
+            if unit != "top":
+                paths[unit] = os.path.join(args.build, unit, "reports", STAGES[args.stage])
+    for item in args.report:
+        unit, _, path = item.partition("=")
+        if unit not in paths or not path:
+            sys.exit(f"boundary: --report {item} names no unit of the table")
+        paths[unit] = path
+
+    # Read the reports
+    reports = {}
+    unreadable = 0
+    for unit in sorted(paths):
+        try:
+            reports[unit] = read_report(paths[unit])
+            print(f"boundary: read {unit} from {paths[unit]}")
+        except ReportError as error:
+            print(f"boundary: FAILED {error}")
+            unreadable += 1
+
+    # Check every chain
+    failed = 0
+    for row in rows:
+        chain = " > ".join([row["driver"]] + row["through"] + [row["load"]])
+        if row["closed"] == "open":
+            print(f"FAILED  open     {chain}  (logic in tgr_top that no report times)")
+            failed += 1
+            continue
+        try:
+            margin, parts, wire = check_row(row, reports)
+        except ReportError as error:
+            print(f"FAILED  missing  {chain}  ({error})")
+            failed += 1
+            continue
+        detail = " + ".join(f"{part:.0f}" for part in parts) + f" + {wire:.0f} wire"
+        if row["top"]:
+            detail += f" + {row['top']:.0f} top"
+        status = "ok    " if margin >= 0 else "FAILED"
+        failed += margin < 0
+        print(f"{status}  {margin:+7.1f}  {chain}  ({detail})")
+
+    print(f"boundary: {len(rows)} chains at the {args.stage} stage, {failed} failed, "
+          f"{unreadable} of {len(paths)} reports unreadable")
+    passed = failed == 0 and unreadable == 0
+    print("boundary: passed" if passed else "boundary: failed")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
