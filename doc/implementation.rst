@@ -29,9 +29,14 @@ Target                      What it does
                             netlist
 ``make pnr``                takes every unit through the flow to a routed
                             block, or the units in ``PNR_UNITS``
-``make -C syn pnr-sta``     times the routed units at each corner
+``make -C syn pnr-sta``     times the routed units at each corner and
+                            writes their port reports
 ``make -C syn unit-synth``  synthesizes every unit alone and lists its cells
                             and macros
+``make -C syn unit-ports``  synthesizes the units in ``PORT_UNITS`` alone and
+                            writes their port reports before placement
+``make -C syn boundary``    checks the connections between units against
+                            the port reports
 ``make -C syn floorplan``   runs floorplan only, on ``tgr_lane`` unless you
                             set ``FLOOR_UNIT``
 ==========================  ==================================================
@@ -51,7 +56,9 @@ leaves a violation after its last iteration. The flow merges the two corners
 in its metrics, so ``make pnr`` then calls ``pnr-sta`` on the unit. This
 loads the routed block with its extracted parasitics, writes the worst setup
 and hold slack of each corner and the worst path of each check to
-``reports/6_corners.rpt``, and fails on a negative slack. The units listed in ``SMALL_UNITS`` are
+``reports/6_corners.rpt``, and fails on a negative slack. The same run writes
+the port report ``reports/6_ports.rpt``, which is described under
+unit-boundary timing below. The units listed in ``SMALL_UNITS`` are
 built at the reduced size (``TGR_SIZE=small``, which defines ``TGR_SMALL``).
 This takes the buffer, the directory ring and the held ring down to the formal
 sizes, so every array is built from flops and the unit stays under 40,000
@@ -132,6 +139,274 @@ Output delay, min      104 ps (5 %)         the receiving flop's hold
 The input delays apply to every input except the clock, the resets
 included. ``i_rst_n`` and ``i_presetn`` are synchronous, so they are timed as
 data. There are no false paths, multicycle paths or other exceptions.
+
+Unit-boundary timing
+--------------------
+
+Every unit is laid out alone against the port budgets above, and the units
+are joined in ``tgr_top`` with no logic of their own other than a few gates. The
+budgets add up to the cycle only where one side of a connection is a flop. A
+flop output is valid about 100 ps after the clock and a flop input needs
+only its setup time, so the other side can use the rest of the cycle. Where
+both sides have logic, each unit can meet its own 625 ps budget while the
+sum of both sides exceeds 2,083 ps. A path that runs from an input to an
+output of a unit without a flop joins the connections on either side into a
+chain, and only the whole chain has to fit.
+
+The connections below have logic on both sides or belong to such a chain.
+``make -C syn boundary`` checks them from the port reports of the units.
+
+Port reports
+~~~~~~~~~~~~
+
+``make pnr`` writes ``reports/6_ports.rpt`` of every unit in the same
+OpenROAD run as ``6_corners.rpt``, from the routed block with its extracted
+parasitics and a propagated clock. ``make -C syn unit-ports`` synthesizes the
+units in ``PORT_UNITS`` alone and writes ``reports/1_ports.rpt`` from the
+netlist with the same Tcl, before placement and without wire load. Both
+reports are taken at the slow corner (WC) and give setup slack against the
+port budgets of ``syn/constraint.sdc``. A slack of ``none`` means that no
+such path exists, and the report ends with a line ``end``.
+
+============================  ============================================
+Line                          Slack of
+============================  ============================================
+``period <ps>``               (the clock period of the report)
+``out <port> <slack>``        the worst path from a flop or macro to the
+                              output bit
+``in <port> <slack>``         the worst path from the input bit to a flop
+                              or macro
+``thru <in> <out> <slack>``   the worst path from the input bit to the
+                              output bit
+============================  ============================================
+
+The check
+~~~~~~~~~
+
+``syn/boundary.py`` reads the chains from ``syn/boundary.tsv`` and the port
+reports of every unit they name, and takes the worst bit of each port. From
+the slacks it computes the arrival at the driver's output (2,083 - 625 -
+slack), the delay through each unit on the way (2,083 - 1,250 - slack) and
+the path from the load's input to its flop (2,083 - 625 - slack). A chain
+passes when these, 150 ps of wire for every crossing between units and the
+allowance for gates in ``tgr_top`` add up to no more than 2,083 ps. The
+script prints one line per chain with its margin and ends with a pass or
+fail line. It fails on a missing or incomplete report, an unparsed line, a
+port without a timed path and an open chain.
+
+==============================================  ==============================
+Command                                         Reports read
+==============================================  ==============================
+``make -C syn boundary``                        ``6_ports.rpt`` of the routed
+                                                units
+``make -C syn boundary BOUNDARY_STAGE=synth``   ``1_ports.rpt`` of ``make -C
+                                                syn unit-ports``
+``BOUNDARY_ARGS="--report tgr_alloc=<path>"``   one unit's report from another
+                                                folder, in place of
+                                                ``build/syn``
+==============================================  ==============================
+
+The 150 ps for each crossing covers the route between the port pins of two
+units in the assembled top, with the buffers that the top-level flow inserts
+on it. It is about 7 % of the cycle and holds only if the floorplan of
+``tgr_top`` places connected ports of neighbouring units close to each
+other. The figures also assume that the clock arrives at every unit at the
+same time, because each unit's own clock tree is in its figures.
+
+The close handshake is joined in ``tgr_top`` by two AND gates
+(``close_ready`` and ``close_take``), which are in no unit's report. The
+chains through them carry an allowance of 25 ps a gate in the ``top`` column
+of ``syn/boundary.tsv``. This is an allowance and not a measured figure. The
+counter increments are summed in ``tgr_top`` by an adder tree of five
+operands before ``tgr_csr``, which cannot be covered by a small allowance.
+The chains that end there are marked open, and the script fails on them.
+
+Connections
+~~~~~~~~~~~
+
+The list was taken from the RTL of ``tgr_top`` and every unit. Port names
+are those of the units, and the unit prefix ``tgr_`` is left out. Logic is
+given for the driver and then for the load. In the chain column, "alloc to
+bucket, expire" means that the load passes the signal on through
+``tgr_alloc`` to ``tgr_bucket`` and ``tgr_expire``, and "from walk" means
+that the driver's output is also reached from an output of ``tgr_walk``
+through the driving unit.
+
+=======================  =======================  =====================================  ================  ========
+Driver                   Load                     Logic                                  Chain             Closed
+=======================  =======================  =====================================  ================  ========
+bucket.o_lnk_double      alloc.i_lnk_double       link RAM macro, page and forward       alloc to bucket,  checked
+                                                  mux, SECDED decode / cut decision,     expire, csr
+                                                  list, pool and free count update
+bucket.o_lnk_double      walk.i_lnk_double        as above / chain live flags,           no                checked
+                                                  truncation queue push
+bucket.o_lnk_next        alloc.i_lnk_next         as above / prefetch address mux,       alloc to bucket   checked
+                                                  list head
+bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                checked
+bucket.o_lnk_single      walk.i_lnk_single        as above / corrected flag of the slot  no                checked
+bucket.o_pf_grant        alloc.i_pf_grant         read port arbitration / read wait      from alloc, walk  checked
+                                                  flag
+bucket.o_wk_grant        walk.i_wk_grant          read port arbitration / issue step     from alloc, walk  checked
+bucket.o_sw_ready        alloc.i_sw_ready         inverted flop / splice ready           alloc to expire   checked
+alloc.o_pf_entry         bucket.i_pf_entry        head or response mux / read address    from bucket       checked
+                                                  mux, macro address, forward compare
+alloc.o_pf_valid         bucket.i_pf_valid        pool room and list length compares /   bucket to alloc,  checked
+                                                  arbitration, read enable               walk
+alloc.o_sw_valid         bucket.i_sw_valid        splice request and cut decision /      from bucket,      checked
+                                                  link write enable                      expire
+alloc.o_spl_ready        expire.i_spl_ready       drained or splice write ready /        from bucket       checked
+                                                  splice queue pop
+alloc.o_stream_ready     ingress.i_stream_ready   entry availability, item kind /        from expire,      checked
+                                                  stream queue pop                       ingress
+alloc.o_rd_grant         walk.i_rd_grant          bank conflict of the read against the  from walk,        checked
+                                                  fresh pointer and pool / issue step    ingress
+alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      open
+                                                  and adders in ``tgr_top``, counters    ingress
+alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       open
+                                                  ``tgr_top``, counters
+alloc.o_flist_error      csr.i_flist_error        cut decision / sticky status flag      from bucket       checked
+walk.o_rd_valid          alloc.i_rd_valid         issue queue not empty / bank grant,    alloc to walk     checked
+                                                  macro enable
+walk.o_rd_entry          alloc.i_rd_entry         issue queue head mux / bank compare,   alloc to walk     checked
+                                                  macro address
+walk.o_wk_valid          bucket.i_wk_valid        issue queue head / arbitration, read   bucket to alloc,  checked
+                                                  address mux                            walk
+walk.o_wk_entry          bucket.i_wk_entry        issue queue head mux / read address    no                checked
+                                                  mux, forward compare
+walk.o_hr_valid          expire.i_hr_valid        slot offset compare / held RAM read    expire to walk    checked
+                                                  enable
+walk.o_hr_row            expire.i_hr_row          row adder / held RAM read address      no                checked
+walk.o_wmsg_valid        expire.i_wmsg_valid      message queue not empty / message      no                checked
+                                                  state
+walk.o_wd_ready          trig.i_wd_ready          slot busy flag and reset / dispatch    from ``i_rst_n``  checked
+                                                  pointer
+expire.o_close_ready     trig.i_close_ready       close queue full / close take,         no                checked
+                                                  reference count, entry flags
+expire.o_close_ready     ingress.i_close_take     as above / marker push into every      no                checked
+                                                  group stream
+expire.o_close_ready     expire.i_close_take      as above / close queue push            no                checked
+expire.o_hr_grant        walk.i_hr_grant          request and message state / read       from walk         checked
+                                                  slot and offset
+expire.o_spl_valid       alloc.i_spl_valid        splice queue not empty / splice        alloc to bucket,  checked
+                                                  accept, stream ready, drop             ingress, csr
+expire.o_spl_list        alloc.i_spl_list         splice queue head mux / head, tail     alloc to bucket   checked
+                                                  and count update
+expire.o_wmsg_ready      walk.i_wmsg_ready        message state / message queue pop      no                checked
+ingress.o_close_ready    trig.i_close_ready       open window and held record compares   from trig         checked
+                                                  on ``i_close_seq`` / close take
+ingress.o_close_ready    ingress.i_close_take     as above / marker push                 from trig         checked
+ingress.o_close_ready    expire.i_close_take      as above / close queue push            from trig         checked
+ingress.o_stream_valid   alloc.i_stream_valid     stream queue not empty / entry         alloc to walk,    checked
+                                                  choice, bank write enable and address  csr
+ingress.o_stream_item    alloc.i_stream_item      stream queue head mux / as above       alloc to walk,    checked
+                                                                                         ingress, csr
+trig.o_close_valid       ingress.i_close_take     crossing age compare / marker push     no                checked
+trig.o_close_valid       expire.i_close_take      as above / close queue push            no                checked
+trig.o_close_seq         ingress.i_close_seq      flop / open window and held record     ingress to trig,  checked
+                                                  compares                               ingress, expire
+trig.o_epoch             ingress.i_epoch          epoch length compare / span and base   no                checked
+                                                  subtractors
+trig.o_open_span         ingress.i_open_span      saturation compare / span subtractor   no                checked
+trig.o_ev                evb.i_ev                 64-entry descriptor queue head mux /   evb to trig       checked
+                                                  header item, event ready
+trig.o_ev_valid          evb.i_ev_valid           descriptor queue not empty / header    no                checked
+                                                  state
+trig.o_wd_valid          walk.i_wd_valid          dispatch pointer compare / slot take   no                checked
+evb.o_ev_ready           trig.i_ev_ready          room, state and skip flag /            from trig,        checked
+                                                  descriptor pop, skip count             ``i_rst_n``
+evb.o_credit             walk.i_credit            slot buffer pop / credit counters      no                checked
+evb.o_item_valid         enc.i_item_valid         output queue not empty / skid buffer   no                checked
+enc.o_item_ready         evb.i_item_ready         skid buffer state / output queue pop   no                checked
+enc.o_word               lane.i_word              word queue head mux / block build      no                checked
+enc.o_word_valid         lane.i_word_valid        word queue not empty / block pick      lane to csr       checked
+lane.o_word_ready        enc.i_word_ready         block pick, mode, service due / word   from csr,         checked
+                                                  queue pop                              ``i_rst_n``
+lane.o_svc_ready         csr.i_svc_ready          as above / service queue pop           from enc, csr,    checked
+                                                                                         ``i_rst_n``
+lane.o_block_tick        csr.i_block_tick         block taken / monitor period compare   from chip         checked
+                                                                                         inputs
+csr.o_cfg                lane.i_prbs              voted register / block pick            lane to enc, csr  checked
+csr.o_cfg                trig.i_cfg               voted registers / latency and window   no                checked
+                                                  load, calibration load
+csr.o_svc                lane.i_svc               service queue head mux / block mux     no                checked
+csr.o_svc_valid          lane.i_svc_valid         service queue not empty / block pick   lane to enc       checked
+=======================  =======================  =====================================  ================  ========
+
+``syn/boundary.tsv`` holds 93 chains built from these connections. Each
+chain passes through at most one unit, for example from the link RAM of
+``tgr_bucket`` through the prefetch address mux of ``tgr_alloc`` back to the
+link RAM address, or from ``tgr_trig`` through the close window compare of
+``tgr_ingress`` and the AND gates of ``tgr_top`` back to ``tgr_trig``. The
+chip inputs ``i_rst_n`` and ``i_lane_ready`` start chains through
+``tgr_walk``, ``tgr_evb`` and ``tgr_lane``, which are checked with the chip
+input at its own 625 ps budget.
+
+Figures
+~~~~~~~
+
+Before placement, every unit was synthesized alone with ``make -C syn
+unit-ports PORT_UNITS=<unit> NUM_CORES=2``, one unit at a time, and ``make
+-C syn boundary BOUNDARY_STAGE=synth`` was run on the ten reports. These
+figures have no wire load inside the units and no clock tree. 87 of the 93
+chains fit, and the six open chains into ``tgr_csr.i_inc`` fail. The
+tightest chains are:
+
+================================================  =======  ====================
+Chain                                             Margin   Measured by
+================================================  =======  ====================
+bucket.o_lnk_double to alloc                      +101 ps  ``make -C syn
+                                                           boundary``
+bucket.o_lnk_next through alloc to bucket         +354 ps  ``make -C syn
+                                                           boundary``
+bucket.o_lnk_double through alloc to expire       +372 ps  ``make -C syn
+                                                           boundary``
+bucket.o_lnk_double through alloc to bucket       +380 ps  ``make -C syn
+                                                           boundary``
+walk.o_rd_entry to alloc                          +535 ps  ``make -C syn
+                                                           boundary``
+================================================  =======  ====================
+
+The first chain starts at the read page register of the link RAM in
+``tgr_bucket``, which selects one of 32 words after the macro, and runs
+through the SECDED decoder to ``o_lnk_double`` (867 ps). In ``tgr_alloc``
+the uncorrectable flag decides the cut, and the cut feeds the adders of the
+free count (965 ps from the input to the flop). The second chain is the
+prefetch loop from the link RAM through the decoder, the address mux of
+``tgr_alloc`` and the read address mux back to the link RAM and its forward
+compare.
+
+``tgr_lane`` is the only unit with a routed port report, from ``make pnr
+PNR_UNITS=tgr_lane NUM_CORES=2``. From its synthesized netlist to the routed
+block the arrival at its outputs grew by 124 to 201 ps, clock insertion
+included, and the path from ``i_rst_n`` to its flops by 230 ps. A chain
+with a margin of a few hundred picoseconds before placement can therefore
+fail after layout. No chain can be checked at the routed stage until both
+units at its ends, and the unit it passes through, have been laid out again
+with ``make pnr``, and ``make -C syn boundary`` fails on the missing reports
+until then.
+
+Changes to the RTL
+~~~~~~~~~~~~~~~~~~
+
+Three changes close the chains that are tight or open. Each is kept apart
+so that it can be taken alone, and each needs the units it touches laid out
+again.
+
+=======================  =====================================================
+Change                   Effect
+=======================  =====================================================
+Prefetch address mux     The mux moves from ``tgr_alloc`` into ``tgr_bucket``,
+                         so the loop from the link RAM through the decoder
+                         back to the link RAM address runs inside one unit.
+                         ``o_pf_entry`` becomes a flop, and one prefetch read
+                         per group and cycle is kept.
+Free-list sums           ``tgr_alloc`` sums the list lengths and the free
+                         count ahead of the link check, and the
+                         uncorrectable flag only selects among the sums.
+Counter increments       The increments are summed in ``tgr_csr``, or
+                         registered in ``tgr_alloc``, so the adder tree
+                         leaves ``tgr_top`` or starts at flops.
+=======================  =====================================================
 
 Results
 -------
