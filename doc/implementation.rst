@@ -240,16 +240,13 @@ bucket.o_lnk_double      alloc.i_lnk_double       link RAM macro, page and forwa
                                                   list, pool and free count update
 bucket.o_lnk_double      walk.i_lnk_double        as above / chain live flags,           no                checked
                                                   truncation queue push
-bucket.o_lnk_next        alloc.i_lnk_next         as above / prefetch address mux,       alloc to bucket   checked
-                                                  list head
+bucket.o_lnk_next        alloc.i_lnk_next         as above / list head                   no                checked
 bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                checked
 bucket.o_lnk_single      walk.i_lnk_single        as above / corrected flag of the slot  no                checked
 bucket.o_pf_grant        alloc.i_pf_grant         read port arbitration / read wait      from alloc, walk  checked
                                                   flag
 bucket.o_wk_grant        walk.i_wk_grant          read port arbitration / issue step     from alloc, walk  checked
 bucket.o_sw_ready        alloc.i_sw_ready         inverted flop / splice ready           alloc to expire   checked
-alloc.o_pf_entry         bucket.i_pf_entry        head or response mux / read address    from bucket       checked
-                                                  mux, macro address, forward compare
 alloc.o_pf_valid         bucket.i_pf_valid        pool room and list length compares /   bucket to alloc,  checked
                                                   arbitration, read enable               walk
 alloc.o_sw_valid         bucket.i_sw_valid        splice request and cut decision /      from bucket,      checked
@@ -332,10 +329,10 @@ csr.o_svc                lane.i_svc               service queue head mux / block
 csr.o_svc_valid          lane.i_svc_valid         service queue not empty / block pick   lane to enc       checked
 =======================  =======================  =====================================  ================  ========
 
-``syn/boundary.tsv`` holds 93 chains built from these connections. Each
+``syn/boundary.tsv`` holds 91 chains built from these connections. Each
 chain passes through at most one unit, for example from the link RAM of
-``tgr_bucket`` through the prefetch address mux of ``tgr_alloc`` back to the
-link RAM address, or from ``tgr_trig`` through the close window compare of
+``tgr_bucket`` through the cut decision of ``tgr_alloc`` to the splice queue
+of ``tgr_expire``, or from ``tgr_trig`` through the close window compare of
 ``tgr_ingress`` and the AND gates of ``tgr_top`` back to ``tgr_trig``. The
 chip inputs ``i_rst_n`` and ``i_lane_ready`` start chains through
 ``tgr_walk``, ``tgr_evb`` and ``tgr_lane``, which are checked with the chip
@@ -347,33 +344,33 @@ Figures
 Before placement, every unit was synthesized alone with ``make -C syn
 unit-ports PORT_UNITS=<unit> NUM_CORES=2``, one unit at a time, and ``make
 -C syn boundary BOUNDARY_STAGE=synth`` was run on the ten reports. These
-figures have no wire load inside the units and no clock tree. 87 of the 93
+figures have no wire load inside the units and no clock tree. 85 of the 91
 chains fit, and the six open chains into ``tgr_csr.i_inc`` fail. The
 tightest chains are:
 
 ================================================  =======  ====================
 Chain                                             Margin   Measured by
 ================================================  =======  ====================
-bucket.o_lnk_double to alloc                      +101 ps  ``make -C syn
+bucket.o_lnk_double to alloc                      +97 ps   ``make -C syn
                                                            boundary``
-bucket.o_lnk_next through alloc to bucket         +354 ps  ``make -C syn
+bucket.o_lnk_double through alloc to expire       +301 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double through alloc to expire       +372 ps  ``make -C syn
+bucket.o_lnk_double through alloc to bucket       +360 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double through alloc to bucket       +380 ps  ``make -C syn
+alloc.o_pf_valid to bucket                        +476 ps  ``make -C syn
                                                            boundary``
-walk.o_rd_entry to alloc                          +535 ps  ``make -C syn
+bucket.o_lnk_double through alloc to csr          +596 ps  ``make -C syn
                                                            boundary``
 ================================================  =======  ====================
 
-The first chain starts at the read page register of the link RAM in
-``tgr_bucket``, which selects one of 32 words after the macro, and runs
-through the SECDED decoder to ``o_lnk_double`` (867 ps). In ``tgr_alloc``
-the uncorrectable flag decides the cut, and the cut feeds the adders of the
-free count (965 ps from the input to the flop). The second chain is the
-prefetch loop from the link RAM through the decoder, the address mux of
-``tgr_alloc`` and the read address mux back to the link RAM and its forward
-compare.
+The first chain runs from the link RAM of ``tgr_bucket`` through the word
+select after the macros and the SECDED decoder to ``o_lnk_double`` (925 ps).
+In ``tgr_alloc`` the uncorrectable flag decides the cut, and the cut feeds
+the adders of the free count (911 ps from the input to the flop). The
+prefetch loop from the link RAM through the decoder back to the link RAM
+address now lies inside ``tgr_bucket`` and is timed by its own layout.
+Before the address mux was moved, the loop ran as a chain through
+``tgr_alloc`` with a margin of +354 ps.
 
 ``tgr_lane`` is the only unit with a routed port report, from ``make pnr
 PNR_UNITS=tgr_lane NUM_CORES=2``. From its synthesized netlist to the routed
@@ -390,7 +387,9 @@ Changes to the RTL
 
 Three changes close the chains that are tight or open. Each is kept apart
 so that it can be taken alone, and each needs the units it touches laid out
-again.
+again. The prefetch address mux has been moved, so ``tgr_alloc`` and
+``tgr_bucket`` must be laid out again before their routed figures count.
+The other two are proposed.
 
 =======================  =====================================================
 Change                   Effect

@@ -117,9 +117,12 @@ Decide result (tgr_bucket to tgr_expire, per group)
 
 Link read (tgr_alloc prefetch and tgr_walk to tgr_bucket, per group)
    Two requesters share the read port of the link RAM of a group. Prefetch:
-   ``i_pf_valid``, ``i_pf_entry``, ``o_pf_grant``. Walk: ``i_wk_valid``,
-   ``i_wk_entry``, ``o_wk_grant``. At most one is granted a cycle, in
-   alternating priority when both request. The response ``o_lnk_next``,
+   ``i_pf_valid``, ``i_pf_entry``, ``i_pf_follow``, ``o_pf_grant``. Walk:
+   ``i_wk_valid``, ``i_wk_entry``, ``o_wk_grant``. At most one is granted a
+   cycle, in alternating priority when both request. With ``i_pf_follow``
+   set, the prefetch reads the entry named by this cycle's response
+   ``o_lnk_next`` instead of ``i_pf_entry``, so the loop from the link RAM
+   back to its address stays inside the bucket. The response ``o_lnk_next``,
    ``o_lnk_single``, ``o_lnk_double`` is valid in the cycle after the grant
    and belongs to whichever requester was granted. SECDED is checked and the
    pointer corrected on the way out. A read and a write of the same word in
@@ -228,6 +231,7 @@ o_stream_ready[G]                 out   group streams
 o_free_count[G]                   out   free entries per group
 o_op_valid[G], o_op[G]            out   bucket operations
 o_pf_valid[G], o_pf_entry[G]      out   prefetch link read
+o_pf_follow[G]                    out   prefetch reads the response pointer
 i_pf_grant[G]                     in    prefetch link read
 i_lnk_next[G], i_lnk_double[G]    in    link read response
 o_pf_expect[G]                    out   the response of this cycle answers
@@ -252,6 +256,7 @@ Port                              Dir   Meaning
 i_op_valid[G], i_op[G]            in    bucket operations
 o_dec_valid[G], o_dec[G]          out   decide results
 i_pf_valid[G], i_pf_entry[G]      in    prefetch link read
+i_pf_follow[G]                    in    prefetch reads the response pointer
 o_pf_grant[G]                     out   prefetch link read
 i_wk_valid[G], i_wk_entry[G]      in    walk link read
 o_wk_grant[G]                     out   walk link read

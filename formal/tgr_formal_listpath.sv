@@ -77,6 +77,7 @@ module tgr_formal_listpath
   // Link reads and writes
   logic                                                           a_pf_valid         [NUM_GROUPS];
   logic         [   ENTRY_W-1:0]                                  a_pf_entry         [NUM_GROUPS];
+  logic                                                           a_pf_follow        [NUM_GROUPS];
   logic                                                           a_pf_grant         [NUM_GROUPS];
   logic         [   ENTRY_W-1:0]                                  a_lnk_next         [NUM_GROUPS];
   logic                                                           a_lnk_double       [NUM_GROUPS];
@@ -87,6 +88,7 @@ module tgr_formal_listpath
   logic                                                           a_sw_ready         [NUM_GROUPS];
   logic         [NUM_GROUPS-1:0]                                  pf_valid;
   logic         [NUM_GROUPS-1:0][       ENTRY_W-1:0]              pf_entry;
+  logic         [NUM_GROUPS-1:0]                                  pf_follow;
   logic         [NUM_GROUPS-1:0]                                  pf_grant;
   logic         [NUM_GROUPS-1:0]                                  wk_grant;
   logic         [NUM_GROUPS-1:0][       ENTRY_W-1:0]              lnk_next;
@@ -297,6 +299,7 @@ module tgr_formal_listpath
     assign op[g]           = a_op[g];
     assign pf_valid[g]     = a_pf_valid[g];
     assign pf_entry[g]     = a_pf_entry[g];
+    assign pf_follow[g]    = a_pf_follow[g];
     assign a_pf_grant[g]   = pf_grant[g];
     assign a_lnk_next[g]   = lnk_next[g];
     assign a_lnk_double[g] = lnk_double[g];
@@ -325,6 +328,7 @@ module tgr_formal_listpath
       .o_op          (a_op),
       .o_pf_valid    (a_pf_valid),
       .o_pf_entry    (a_pf_entry),
+      .o_pf_follow   (a_pf_follow),
       .i_pf_grant    (a_pf_grant),
       .i_lnk_next    (a_lnk_next),
       .i_lnk_double  (a_lnk_double),
@@ -354,6 +358,7 @@ module tgr_formal_listpath
       .o_dec          (dec),
       .i_pf_valid     (pf_valid),
       .i_pf_entry     (pf_entry),
+      .i_pf_follow    (pf_follow),
       .o_pf_grant     (pf_grant),
       .i_wk_valid     (i_wk_valid),
       .i_wk_entry     (i_wk_entry),

@@ -13,6 +13,7 @@ module tgr_alloc_group
     output bucket_op_t                 o_op,
     output logic                       o_pf_valid,
     output logic         [ENTRY_W-1:0] o_pf_entry,
+    output logic                       o_pf_follow,
     input  logic                       i_pf_grant,
     input  logic         [ENTRY_W-1:0] i_lnk_next,
     input  logic                       i_lnk_double,
@@ -153,11 +154,14 @@ module tgr_alloc_group
   // The read needs a list of two or more after this cycle's pop, so it never
   // reads the tail that a splice may write in the same cycle. The next read
   // follows the response pointer without waiting for its check, and a read
-  // issued from an uncorrectable pointer is squashed below.
+  // issued from an uncorrectable pointer is squashed below. The bucket picks
+  // the response pointer itself when o_pf_follow is set, so the loop from
+  // the link RAM back to its address stays inside tgr_bucket.
   assign read_room = (pool_count + POOL_COUNT_W'(read_wait_r)) < POOL_FULL;
   assign o_pf_valid = read_room && !empty_r && !cut_wait_r &&
       (read_wait_r ? (count_r > TWO_ENTRIES) : (count_r >= TWO_ENTRIES));
-  assign o_pf_entry = read_wait_r ? i_lnk_next : head_r;
+  assign o_pf_entry = head_r;
+  assign o_pf_follow = read_wait_r;
   assign read_wait_nxt = o_pf_valid && i_pf_grant && !resp_bad;
   assign o_pf_expect = read_wait_r;
 
@@ -344,6 +348,10 @@ module tgr_alloc_group
   int unsigned out_count;
   int unsigned leaked_total;
   int unsigned fresh_left;
+  logic [ENTRY_W-1:0] read_entry;
+
+  // Entry the bucket reads
+  assign read_entry = o_pf_follow ? i_lnk_next : o_pf_entry;
 
   // Count entries handed out and lost
   always_ff @(posedge i_clk) begin
@@ -397,18 +405,18 @@ module tgr_alloc_group
   // Check only reads that are not squashed
   a_read_not_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pf_valid && !resp_bad |-> !empty_r && (o_pf_entry != tail_r))
+      o_pf_valid && !resp_bad |-> !empty_r && (read_entry != tail_r))
   else $error("tgr_alloc_group: link read of the free-list tail");
 
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_pf_valid && !resp_bad && o_sw_valid && (o_pf_entry == o_sw_entry)))
+      !(o_pf_valid && !resp_bad && o_sw_valid && (read_entry == o_sw_entry)))
   else $error("tgr_alloc_group: link read and splice write of one entry");
 
   a_read_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pf_valid && i_pf_grant && !resp_bad |=> read_wait_r && (head_r == $past(
-      o_pf_entry
+      read_entry
   )))
   else $error("tgr_alloc_group: prefetch response not for the list head");
 

@@ -11,6 +11,7 @@ module tgr_bucket_group
     output decide_t                  o_dec,
     input  logic                     i_pf_valid,
     input  logic       [ENTRY_W-1:0] i_pf_entry,
+    input  logic                     i_pf_follow,
     output logic                     o_pf_grant,
     input  logic                     i_wk_valid,
     input  logic       [ENTRY_W-1:0] i_wk_entry,
@@ -74,6 +75,7 @@ module tgr_bucket_group
   logic       [   ENTRY_W-1:0] lnk_wr_next;
   logic       [    CODE_W-1:0] lnk_wr_code;
   logic                        lnk_rd_en;
+  logic       [   ENTRY_W-1:0] pf_addr;
   logic       [   ENTRY_W-1:0] lnk_rd_addr;
   logic       [    CODE_W-1:0] lnk_rd_code;
   logic       [    CODE_W-1:0] lnk_rsp_code;
@@ -238,10 +240,14 @@ module tgr_bucket_group
   end
 
   // Share link read port
+  // A prefetch read that follows the previous prefetch takes its address from
+  // this cycle's decoded response, so the loop from the RAM output back to
+  // its address stays inside this unit.
   assign o_pf_grant  = i_pf_valid && (!i_wk_valid || !prio_walk_r);
   assign o_wk_grant  = i_wk_valid && (!i_pf_valid || prio_walk_r);
   assign lnk_rd_en   = o_pf_grant || o_wk_grant;
-  assign lnk_rd_addr = o_pf_grant ? i_pf_entry : i_wk_entry;
+  assign pf_addr     = i_pf_follow ? dec_next : i_pf_entry;
+  assign lnk_rd_addr = o_pf_grant ? pf_addr : i_wk_entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,6 +351,11 @@ module tgr_bucket_group
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    s1_valid_r && cur_live |-> (cur_list.count != '0) && (cur_list.count != COUNT_MAX))
   else $error("tgr_bucket_group: live list count out of range");
+
+  a_follow_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pf_valid && i_pf_follow |-> rsp_valid_r && rsp_prefetch_r)
+  else $error("tgr_bucket_group: prefetch read follows no prefetch response");
 
   a_response_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> !$isunknown(

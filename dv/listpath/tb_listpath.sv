@@ -33,6 +33,7 @@ module tb_listpath;
   bucket_op_t a_op[G];
   logic a_pf_valid[G];
   logic [ENTRY_W-1:0] a_pf_entry[G];
+  logic a_pf_follow[G];
   logic a_pf_grant[G];
   logic [ENTRY_W-1:0] a_lnk_next[G];
   logic a_lnk_double[G];
@@ -59,6 +60,7 @@ module tb_listpath;
   decide_t [G-1:0] dec;
   logic [G-1:0] pf_valid;
   logic [G-1:0][ENTRY_W-1:0] pf_entry;
+  logic [G-1:0] pf_follow;
   logic [G-1:0] pf_grant;
   logic [G-1:0] wk_valid;
   logic [G-1:0][ENTRY_W-1:0] wk_entry;
@@ -102,6 +104,7 @@ module tb_listpath;
     assign op[g]           = a_op[g];
     assign pf_valid[g]     = a_pf_valid[g];
     assign pf_entry[g]     = a_pf_entry[g];
+    assign pf_follow[g]    = a_pf_follow[g];
     assign a_pf_grant[g]   = pf_grant[g];
     assign a_lnk_next[g]   = lnk_next[g];
     assign a_lnk_double[g] = lnk_double[g];
@@ -126,6 +129,7 @@ module tb_listpath;
       .o_op          (a_op),
       .o_pf_valid    (a_pf_valid),
       .o_pf_entry    (a_pf_entry),
+      .o_pf_follow   (a_pf_follow),
       .i_pf_grant    (a_pf_grant),
       .i_lnk_next    (a_lnk_next),
       .i_lnk_double  (a_lnk_double),
@@ -155,6 +159,7 @@ module tb_listpath;
       .o_dec          (dec),
       .i_pf_valid     (pf_valid),
       .i_pf_entry     (pf_entry),
+      .i_pf_follow    (pf_follow),
       .o_pf_grant     (pf_grant),
       .i_wk_valid     (wk_valid),
       .i_wk_entry     (wk_entry),

@@ -34,6 +34,7 @@ module tb_alloc;
   bucket_op_t op[G];
   logic pf_valid[G];
   logic [ENTRY_W-1:0] pf_entry[G];
+  logic pf_follow[G];
   logic pf_grant[G];
   logic [ENTRY_W-1:0] lnk_next[G];
   logic lnk_double[G];
@@ -64,6 +65,7 @@ module tb_alloc;
       .o_op          (op),
       .o_pf_valid    (pf_valid),
       .o_pf_entry    (pf_entry),
+      .o_pf_follow   (pf_follow),
       .i_pf_grant    (pf_grant),
       .i_lnk_next    (lnk_next),
       .i_lnk_double  (lnk_double),
@@ -434,7 +436,7 @@ module tb_alloc;
     if (pf_valid[g] && pf_grant[g] && lnk_double[g]) begin
       squashed[g]++;
     end else if (pf_valid[g] && pf_grant[g]) begin
-      entry = int'(pf_entry[g]);
+      entry = pf_follow[g] ? int'(lnk_next[g]) : int'(pf_entry[g]);
       if ((flist[g].size() < 2) || (flist[g][0] != entry)) begin
         report(g, $sformatf(
                "link read of %0d, free list head %0d of %0d",

@@ -75,6 +75,7 @@ module tb_bucket;
       .o_dec          (dec),
       .i_pf_valid     (pf_valid),
       .i_pf_entry     (pf_entry),
+      .i_pf_follow    ('0),
       .o_pf_grant     (pf_grant),
       .i_wk_valid     (wk_valid),
       .i_wk_entry     (wk_entry),
