@@ -351,22 +351,25 @@ tightest chains are:
 ================================================  =======  ====================
 Chain                                             Margin   Measured by
 ================================================  =======  ====================
-bucket.o_lnk_double to alloc                      +97 ps   ``make -C syn
+bucket.o_lnk_double through alloc to bucket       +362 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double through alloc to expire       +301 ps  ``make -C syn
+bucket.o_lnk_double through alloc to expire       +420 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double through alloc to bucket       +360 ps  ``make -C syn
+bucket.o_lnk_double to alloc                      +443 ps  ``make -C syn
                                                            boundary``
-alloc.o_pf_valid to bucket                        +476 ps  ``make -C syn
+alloc.o_pf_valid to bucket                        +457 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double through alloc to csr          +596 ps  ``make -C syn
+walk.o_rd_entry to alloc                          +530 ps  ``make -C syn
                                                            boundary``
 ================================================  =======  ====================
 
-The first chain runs from the link RAM of ``tgr_bucket`` through the word
-select after the macros and the SECDED decoder to ``o_lnk_double`` (925 ps).
-In ``tgr_alloc`` the uncorrectable flag decides the cut, and the cut feeds
-the adders of the free count (911 ps from the input to the flop). The
+The first three chains start at the link RAM of ``tgr_bucket`` and run
+through the word select after the macros and the SECDED decoder to
+``o_lnk_double`` (925 ps). In ``tgr_alloc`` the uncorrectable flag decides
+the cut, which drains the list and takes or refuses the splice. Before the
+free-list sums were prepared ahead of the check, the flag reached the list
+and free count adders, and the path from ``i_lnk_double`` to the flops took
+911 ps, which left a margin of +97 ps. It now takes 565 ps. The
 prefetch loop from the link RAM through the decoder back to the link RAM
 address now lies inside ``tgr_bucket`` and is timed by its own layout.
 Before the address mux was moved, the loop ran as a chain through
@@ -387,9 +390,10 @@ Changes to the RTL
 
 Three changes close the chains that are tight or open. Each is kept apart
 so that it can be taken alone, and each needs the units it touches laid out
-again. The prefetch address mux has been moved, so ``tgr_alloc`` and
-``tgr_bucket`` must be laid out again before their routed figures count.
-The other two are proposed.
+again. The prefetch address mux has been moved and the free-list sums are
+prepared ahead, so ``tgr_alloc`` and ``tgr_bucket`` must be laid out again
+before their routed figures count. The counter change is proposed and has
+not been made.
 
 =======================  =====================================================
 Change                   Effect

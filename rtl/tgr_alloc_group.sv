@@ -61,7 +61,7 @@ module tgr_alloc_group
   logic [ENTRY_W-1:0] tail_nxt;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
-  logic [COUNT_W-1:0] count_kept;
+  logic [COUNT_W-1:0] count_less;
 
   // Prefetch read
   logic read_wait_r;
@@ -82,6 +82,10 @@ module tgr_alloc_group
   logic splice_load;
   logic splice_take;
   logic [COUNT_W-1:0] splice_count;
+  logic [COUNT_W-1:0] load_count;
+  logic [COUNT_W-1:0] take_count;
+  logic [COUNT_W-1:0] stay_count;
+  logic [COUNT_W-1:0] pop_count;
 
   // Allocation
   logic is_record;
@@ -108,6 +112,10 @@ module tgr_alloc_group
   bucket_op_t op_r;
   logic [COUNT_W-1:0] free_count_r;
   logic [COUNT_W-1:0] free_count_nxt;
+  logic [COUNT_W-1:0] free_count_base;
+  logic [COUNT_W-1:0] free_count_keep;
+  logic [COUNT_W-1:0] free_count_cut;
+  logic keep_accept;
   logic [BANK_W-1:0] rd_bank_r;
 
   // Bank ports
@@ -175,14 +183,25 @@ module tgr_alloc_group
   assign splice_count = (splice_load || splice_take) ? i_spl_list.count : '0;
 
   // Update free list
+  // The link check of the response arrives late, so the list lengths after a
+  // pop, after no pop and after a cut are summed ahead and the check only
+  // selects one of them. The pop is taken from the kept length rather than
+  // from count_less, because synthesis merges two adders with a common
+  // operand and puts the select back in front of the carry chain.
+  assign count_less = count_r - ONE_ENTRY;
+  assign load_count = i_spl_valid ? i_spl_list.count : '0;
+  assign take_count = (i_spl_valid && i_sw_ready) ? i_spl_list.count : '0;
+  assign stay_count = count_r + take_count;
+  assign pop_count  = stay_count - ONE_ENTRY;
+
   always_comb begin
-    count_kept = count_r;
     if (drained) begin
-      count_kept = '0;
+      count_nxt = load_count;
     end else if (resp_good) begin
-      count_kept = count_r - ONE_ENTRY;
+      count_nxt = pop_count;
+    end else begin
+      count_nxt = stay_count;
     end
-    count_nxt = count_kept + splice_count;
 
     head_nxt  = head_r;
     tail_nxt  = tail_r;
@@ -260,17 +279,15 @@ module tgr_alloc_group
   assign o_rd_grant = rd_grant;
 
   // Account free entries
-  always_comb begin
-    free_count_nxt = free_count_r + splice_count;
-    if (alloc) begin
-      free_count_nxt = free_count_nxt - ONE_ENTRY;
-    end
-    if (cut) begin
-      free_count_nxt = free_count_nxt - o_leak;
-    end
-  end
+  // Both outcomes of the cut are summed ahead for the same reason. A cut
+  // drains the list, so it takes any splice as the new list.
+  assign free_count_base = alloc ? free_count_r - ONE_ENTRY : free_count_r;
+  assign keep_accept = i_spl_valid && (empty_r || take_single || i_sw_ready);
+  assign free_count_keep = free_count_base + (keep_accept ? i_spl_list.count : '0);
+  assign free_count_cut = free_count_base - count_less + load_count;
+  assign free_count_nxt = cut ? free_count_cut : free_count_keep;
 
-  assign o_leak = cut ? count_r - ONE_ENTRY : '0;
+  assign o_leak = cut ? count_less : '0;
   assign o_flist_error = cut;
 
   // Control registers
