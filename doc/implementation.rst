@@ -338,42 +338,87 @@ chip inputs ``i_rst_n`` and ``i_lane_ready`` start chains through
 ``tgr_walk``, ``tgr_evb`` and ``tgr_lane``, which are checked with the chip
 input at its own 625 ps budget.
 
+Changes to the RTL
+~~~~~~~~~~~~~~~~~~
+
+Four changes close or widen the tightest chains. Each is kept in its own
+commit so that it can be taken alone. The first three have been made, and
+the units they touch must be laid out again before their routed figures
+count. The fourth is proposed and has not been made.
+
+=====================  ==============  ========================================
+Change                 Units           Effect
+=====================  ==============  ========================================
+Prefetch address mux   alloc, bucket   The mux moves into ``tgr_bucket``
+                                       (``i_pf_follow``), so the loop from the
+                                       link RAM through the decoder back to
+                                       the link RAM address stays inside one
+                                       unit. ``o_pf_entry`` becomes a flop,
+                                       and one prefetch read per group and
+                                       cycle is kept.
+Free-list sums         alloc           The list lengths and the free count
+                                       are summed ahead of the link check,
+                                       and the uncorrectable flag only
+                                       selects among the sums.
+Link RAM word select   bucket, expire  ``tgr_ram_1r1w`` keeps the page of the
+                                       last read one-hot, so the word select
+                                       after the macros needs no compare.
+                                       The held RAM of ``tgr_expire`` has one
+                                       page and only gains the flop.
+Counter increments     csr or alloc    The increments are summed in
+                                       ``tgr_csr``, or registered in
+                                       ``tgr_alloc``, so the adder tree
+                                       leaves ``tgr_top`` or starts at flops.
+=====================  ==============  ========================================
+
 Figures
 ~~~~~~~
 
 Before placement, every unit was synthesized alone with ``make -C syn
 unit-ports PORT_UNITS=<unit> NUM_CORES=2``, one unit at a time, and ``make
 -C syn boundary BOUNDARY_STAGE=synth`` was run on the ten reports. These
-figures have no wire load inside the units and no clock tree. 85 of the 91
-chains fit, and the six open chains into ``tgr_csr.i_inc`` fail. The
-tightest chains are:
+figures have no wire load inside the units and no clock tree. With the
+three changes made, 85 of the 91 chains fit, and the six open chains into
+``tgr_csr.i_inc`` fail. The tightest chains are:
 
 ================================================  =======  ====================
 Chain                                             Margin   Measured by
 ================================================  =======  ====================
-bucket.o_lnk_double through alloc to bucket       +362 ps  ``make -C syn
+alloc.o_pf_valid to bucket                        +442 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double through alloc to expire       +420 ps  ``make -C syn
+bucket.o_lnk_double through alloc to bucket       +453 ps  ``make -C syn
                                                            boundary``
-bucket.o_lnk_double to alloc                      +443 ps  ``make -C syn
+bucket.o_lnk_double through alloc to expire       +494 ps  ``make -C syn
                                                            boundary``
-alloc.o_pf_valid to bucket                        +457 ps  ``make -C syn
+bucket.o_lnk_double to alloc                      +517 ps  ``make -C syn
                                                            boundary``
 walk.o_rd_entry to alloc                          +530 ps  ``make -C syn
                                                            boundary``
 ================================================  =======  ====================
 
-The first three chains start at the link RAM of ``tgr_bucket`` and run
-through the word select after the macros and the SECDED decoder to
-``o_lnk_double`` (925 ps). In ``tgr_alloc`` the uncorrectable flag decides
-the cut, which drains the list and takes or refuses the splice. Before the
-free-list sums were prepared ahead of the check, the flag reached the list
-and free count adders, and the path from ``i_lnk_double`` to the flops took
-911 ps, which left a margin of +97 ps. It now takes 565 ps. The
-prefetch loop from the link RAM through the decoder back to the link RAM
-address now lies inside ``tgr_bucket`` and is timed by its own layout.
-Before the address mux was moved, the loop ran as a chain through
-``tgr_alloc`` with a margin of +354 ps.
+The first chain ends at the read port of the link RAM, where the prefetch
+request selects the address of eleven macros. The next three start at the
+link RAM of ``tgr_bucket`` and run through the word select and the SECDED
+decoder to ``o_lnk_double``, where ``tgr_alloc`` decides the cut. The
+margin of the last of them was measured after each change:
+
+======================================  =======  ====================
+RTL                                     Margin   Measured by
+======================================  =======  ====================
+as first listed                         +101 ps  ``make -C syn
+                                                 boundary``
+prefetch address mux moved              +97 ps   ``make -C syn
+                                                 boundary``
+free-list sums prepared ahead           +443 ps  ``make -C syn
+                                                 boundary``
+link RAM word select one-hot            +517 ps  ``make -C syn
+                                                 boundary``
+======================================  =======  ====================
+
+The prefetch loop, from the link RAM through the decoder and the address
+mux of ``tgr_alloc`` back to the link RAM address, had a margin of +354 ps
+as a chain in the RTL as first listed. It now lies inside ``tgr_bucket`` and
+is timed by the layout of that unit.
 
 ``tgr_lane`` is the only unit with a routed port report, from ``make pnr
 PNR_UNITS=tgr_lane NUM_CORES=2``. From its synthesized netlist to the routed
@@ -384,32 +429,6 @@ fail after layout. No chain can be checked at the routed stage until both
 units at its ends, and the unit it passes through, have been laid out again
 with ``make pnr``, and ``make -C syn boundary`` fails on the missing reports
 until then.
-
-Changes to the RTL
-~~~~~~~~~~~~~~~~~~
-
-Three changes close the chains that are tight or open. Each is kept apart
-so that it can be taken alone, and each needs the units it touches laid out
-again. The prefetch address mux has been moved and the free-list sums are
-prepared ahead, so ``tgr_alloc`` and ``tgr_bucket`` must be laid out again
-before their routed figures count. The counter change is proposed and has
-not been made.
-
-=======================  =====================================================
-Change                   Effect
-=======================  =====================================================
-Prefetch address mux     The mux moves from ``tgr_alloc`` into ``tgr_bucket``,
-                         so the loop from the link RAM through the decoder
-                         back to the link RAM address runs inside one unit.
-                         ``o_pf_entry`` becomes a flop, and one prefetch read
-                         per group and cycle is kept.
-Free-list sums           ``tgr_alloc`` sums the list lengths and the free
-                         count ahead of the link check, and the
-                         uncorrectable flag only selects among the sums.
-Counter increments       The increments are summed in ``tgr_csr``, or
-                         registered in ``tgr_alloc``, so the adder tree
-                         leaves ``tgr_top`` or starts at flops.
-=======================  =====================================================
 
 Results
 -------
@@ -565,3 +584,11 @@ There is no figure for routing, router violations, hold slack or the fast
 corner (BC) of these units, and the requirement that every unit closes at
 both corners is unmet until they run. Only the smoke test has
 been run on the synthesized netlist, without delays and before placement.
+
+The synthesis of ``tgr_top``, the cell counts of the units and the layout of
+``tgr_expire`` above were taken before the changes under unit-boundary
+timing, which touch ``tgr_alloc``, ``tgr_bucket`` and ``tgr_expire``. They
+have not been repeated. Only ``tgr_lane`` has a routed port report, so
+``make -C syn boundary`` has not been run on routed blocks. The list-path
+proofs of ``make formal`` have not been run again since the prefetch address
+mux moved.

@@ -35,7 +35,7 @@ module tgr_ram_1r1w #(
     logic [MACRO_ROW_W-1:0] wr_row;
     logic [PAGE_W-1:0] rd_page;
     logic [PAGE_W-1:0] wr_page;
-    logic [PAGE_W-1:0] read_page_r;
+    logic [PAGES-1:0] read_slot_r;
     logic [ROW_BITS-1:0] wide_wdata;
     logic [ROW_BITS-1:0] tile_rdata[ROW_TILES];
     logic [ROW_TILES-1:0] tile_ren;
@@ -105,21 +105,21 @@ module tgr_ram_1r1w #(
     end
 
     // Remember read page
+    // The page is kept one-hot, so the word select after the macros needs no
+    // compare and starts as soon as the macro data arrive.
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
-        read_page_r <= rd_page;
+        for (int p = 0; p < PAGES; p++) begin
+          read_slot_r[p] <= (rd_page == PAGE_W'(p));
+        end
       end
     end
 
     // Select held word
     always_comb begin
       rd_data = '0;
-      for (int t = 0; t < ROW_TILES; t++) begin
-        for (int s = 0; s < PACK; s++) begin
-          if ((t * PACK + s < PAGES) && (read_page_r == PAGE_W'(t * PACK + s))) begin
-            rd_data = tile_rdata[t][s*WIDTH+:WIDTH];
-          end
-        end
+      for (int p = 0; p < PAGES; p++) begin
+        rd_data = rd_data | (tile_rdata[p/PACK][(p%PACK)*WIDTH+:WIDTH] & {WIDTH{read_slot_r[p]}});
       end
     end
 
