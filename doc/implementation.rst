@@ -589,6 +589,5 @@ The synthesis of ``tgr_top``, the cell counts of the units and the layout of
 ``tgr_expire`` above were taken before the changes under unit-boundary
 timing, which touch ``tgr_alloc``, ``tgr_bucket`` and ``tgr_expire``. They
 have not been repeated. Only ``tgr_lane`` has a routed port report, so
-``make -C syn boundary`` has not been run on routed blocks. The list-path
-proofs of ``make formal`` have not been run again since the prefetch address
-mux moved.
+``make -C syn boundary`` has not been run on routed blocks. ``make formal``
+passed all five of its checks on the RTL with the three changes.
