@@ -217,9 +217,12 @@ The close handshake is joined in ``tgr_top`` by two AND gates
 (``close_ready`` and ``close_take``), which are in no unit's report. The
 chains through them carry an allowance of 25 ps a gate in the ``top`` column
 of ``syn/boundary.tsv``. This is an allowance and not a measured figure. The
-counter increments are summed in ``tgr_top`` by an adder tree of five
-operands before ``tgr_csr``, which cannot be covered by a small allowance.
-The chains that end there are marked open, and the script fails on them.
+counter increments are summed in ``tgr_top`` by adders of up to five
+operands, and ``tgr_csr`` takes the sums into a register before its
+counters. The chains that end at ``tgr_csr.i_inc`` carry an allowance of
+250 ps for the lost-hit sum and 500 ps for the five-operand leak sum. These
+are allowances as well. The adders are timed only as part of the whole
+design by ``make synth``, before placement.
 
 Connections
 ~~~~~~~~~~~
@@ -257,10 +260,10 @@ alloc.o_stream_ready     ingress.i_stream_ready   entry availability, item kind 
                                                   stream queue pop                       ingress
 alloc.o_rd_grant         walk.i_rd_grant          bank conflict of the read against the  from walk,        checked
                                                   fresh pointer and pool / issue step    ingress
-alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      open
-                                                  and adders in ``tgr_top``, counters    ingress
-alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       open
-                                                  ``tgr_top``, counters
+alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      checked
+                                                  and adders in ``tgr_top``, register    ingress
+alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       checked
+                                                  ``tgr_top``, register
 alloc.o_flist_error      csr.i_flist_error        cut decision / sticky status flag      from bucket       checked
 walk.o_rd_valid          alloc.i_rd_valid         issue queue not empty / bank grant,    alloc to walk     checked
                                                   macro enable
@@ -342,9 +345,8 @@ Changes to the RTL
 ~~~~~~~~~~~~~~~~~~
 
 Four changes close or widen the tightest chains. Each is kept in its own
-commit so that it can be taken alone. The first three have been made, and
-the units they touch must be laid out again before their routed figures
-count. The fourth is proposed and has not been made.
+commit so that it can be taken alone, and the units they touch must be laid
+out again before their routed figures count.
 
 =====================  ==============  ========================================
 Change                 Units           Effect
@@ -365,10 +367,11 @@ Link RAM word select   bucket, expire  ``tgr_ram_1r1w`` keeps the page of the
                                        after the macros needs no compare.
                                        The held RAM of ``tgr_expire`` has one
                                        page and only gains the flop.
-Counter increments     csr or alloc    The increments are summed in
-                                       ``tgr_csr``, or registered in
-                                       ``tgr_alloc``, so the adder tree
-                                       leaves ``tgr_top`` or starts at flops.
+Counter increments     csr             ``tgr_csr`` registers the summed
+                                       increments before its counters, so
+                                       a chain into ``i_inc`` ends at a flop
+                                       after the adders in ``tgr_top``. Every
+                                       counter moves one cycle later.
 =====================  ==============  ========================================
 
 Figures
@@ -378,8 +381,9 @@ Before placement, every unit was synthesized alone with ``make -C syn
 unit-ports PORT_UNITS=<unit> NUM_CORES=2``, one unit at a time, and ``make
 -C syn boundary BOUNDARY_STAGE=synth`` was run on the ten reports. These
 figures have no wire load inside the units and no clock tree. With the
-three changes made, 85 of the 91 chains fit, and the six open chains into
-``tgr_csr.i_inc`` fail. The tightest chains are:
+first three changes made, 85 of the 91 chains fit, and the six chains into
+``tgr_csr.i_inc``, which were open then, fail. These figures were not taken
+again after the counter increments were registered. The tightest chains are:
 
 ================================================  =======  ====================
 Chain                                             Margin   Measured by

@@ -89,6 +89,7 @@ module tgr_csr
   // Counters and status
   logic [COUNTER_W-1:0] counter_r[NUM_COUNTERS];
   logic [COUNTER_W-1:0] increment[NUM_COUNTERS];
+  counter_inc_t         inc_r;
   logic flist_err_r;
   logic [31:0] status;
 
@@ -286,22 +287,33 @@ module tgr_csr
           monitor_period: mon_period
       };
 
+  // Register the increments
+  // The increments are summed in tgr_top from combinational unit outputs, so
+  // they are taken into a register here before the counter adders.
+  always_ff @(posedge i_clk) begin
+    if (!i_presetn) begin
+      inc_r <= '0;
+    end else begin
+      inc_r <= i_inc;
+    end
+  end
+
   // Collect counter increments
   always_comb begin
     logic [3:0] repaired;
-    repaired = 4'(i_inc.scrub);
+    repaired = 4'(inc_r.scrub);
     for (int config_index = 0; config_index < NUM_CONFIGS; config_index++) begin
       repaired = repaired + 4'(mismatch[config_index]);
     end
-    increment[C_LOST_HITS]     = COUNTER_W'(i_inc.lost_hits);
-    increment[C_LATE_HITS]     = COUNTER_W'(i_inc.late_hits);
-    increment[C_TRIG_LOST]     = COUNTER_W'(i_inc.trig_lost);
-    increment[C_SKIPPED]       = COUNTER_W'(i_inc.skipped);
-    increment[C_EVENTS]        = COUNTER_W'(i_inc.event_sent);
-    increment[C_CORRECTED]     = COUNTER_W'(i_inc.corrected);
-    increment[C_UNCORRECTABLE] = COUNTER_W'(i_inc.uncorrectable);
-    increment[C_LEAKED]        = COUNTER_W'(i_inc.leaked);
-    increment[C_TRUNCATED]     = COUNTER_W'(i_inc.truncated);
+    increment[C_LOST_HITS]     = COUNTER_W'(inc_r.lost_hits);
+    increment[C_LATE_HITS]     = COUNTER_W'(inc_r.late_hits);
+    increment[C_TRIG_LOST]     = COUNTER_W'(inc_r.trig_lost);
+    increment[C_SKIPPED]       = COUNTER_W'(inc_r.skipped);
+    increment[C_EVENTS]        = COUNTER_W'(inc_r.event_sent);
+    increment[C_CORRECTED]     = COUNTER_W'(inc_r.corrected);
+    increment[C_UNCORRECTABLE] = COUNTER_W'(inc_r.uncorrectable);
+    increment[C_LEAKED]        = COUNTER_W'(inc_r.leaked);
+    increment[C_TRUNCATED]     = COUNTER_W'(inc_r.truncated);
     increment[C_SCRUBBED]      = COUNTER_W'(repaired);
   end
 
