@@ -86,3 +86,62 @@ $(BUILD)/sva_twins.result: $(SOURCES) $(ROOT)/dv/formal_sim/tb_formal_sim.sv \
 
 clean:
 	rm -rf $(BUILD)
+
+# Trigger-path proofs and their simulation twin
+
+TRIG_PROPERTIES := header_order trailer_bound
+TRIG_SIM_DIR := $(BUILD)/trig_sim
+TRIG_SOURCES := trigpath.sby trigpath.f tgr_formal_trigpath.sv $(wildcard $(ROOT)/rtl/*.sv) \
+  $(wildcard $(ROOT)/rtl/prim/*.sv)
+TRIG_RESULTS := $(foreach p,$(TRIG_PROPERTIES),$(BUILD)/trig_$(p).result) \
+  $(BUILD)/trig_twins.result
+RESULTS += $(TRIG_RESULTS)
+
+# Prove one trigger-path property
+$(foreach p,$(TRIG_PROPERTIES),$(BUILD)/trig_$(p).result): $(BUILD)/trig_%.result: $(TRIG_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting trig_$*"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/trig_$* trigpath.sby $* > $(BUILD)/trig_$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	mode=$$(sed -n 's/^$*: mode //p' trigpath.sby); \
+	depth=$$(sed -n 's/^$*: depth //p' trigpath.sby); \
+	engine=$$(sed -n 's/^$*: \(smtbmc\|abc\|btor\) /\1 /p' trigpath.sby); \
+	status=$$(cut -d' ' -f1 $(BUILD)/trig_$*/status 2>/dev/null); \
+	detail="$$mode depth $$depth, $$engine, $$seconds s"; \
+	if [ "$$status" = PASS ]; then \
+	  echo "PASS  trig_$*  $$detail" > $@; \
+	else \
+	  where=$$(grep -m1 -o "Assert failed in .*\|failed assertion .*" $(BUILD)/trig_$*/logfile.txt 2>/dev/null); \
+	  echo "FAIL  trig_$*  $$detail, status $${status:-none} $$where, see build/formal/trig_$*" > $@; \
+	fi; \
+	echo "formal: finished trig_$* ($${status:-no status}, $$seconds s)"
+
+# Run the trigger-path twins in Verilator
+$(BUILD)/trig_twins.result: $(TRIG_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_trig.sv \
+  $(ROOT)/dv/formal_sim/tb_formal_trig.f
+	@mkdir -p $(TRIG_SIM_DIR)
+	@echo "formal: building the trigger-path twins"
+	@start=$$(date +%s); \
+	if ! (cd $(ROOT) && verilator $(SIM_FLAGS) --top-module tb_formal_trig \
+	      -f dv/formal_sim/tb_formal_trig.f --Mdir build/formal/trig_sim/obj -o tb_formal_trig) \
+	      > $(TRIG_SIM_DIR)/build.log 2>&1; then \
+	  echo "FAIL  trig_twins  Verilator build failed, see build/formal/trig_sim/build.log" > $@; \
+	  exit 0; \
+	fi; \
+	failed=""; \
+	for seed in $(SIM_SEEDS); do \
+	  echo "formal: trigger twins seed $$seed"; \
+	  if ! $(TRIG_SIM_DIR)/obj/tb_formal_trig +seed=$$seed +cycles=$(SIM_CYCLES) \
+	       > $(TRIG_SIM_DIR)/seed_$$seed.log 2>&1 || \
+	     ! grep -q "tb_formal_trig: PASS" $(TRIG_SIM_DIR)/seed_$$seed.log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	detail="verilator, $(words $(SIM_SEEDS)) seeds of $(SIM_CYCLES) cycles, $$seconds s"; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS  trig_twins  $$detail" > $@; \
+	else \
+	  echo "FAIL  trig_twins  $$detail, failing seeds$$failed, see build/formal/trig_sim" > $@; \
+	fi

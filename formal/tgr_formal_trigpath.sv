@@ -525,8 +525,8 @@ module tgr_formal_trigpath
 
   always_comb begin
     // Pending triggers follow the strobe
-    order_invariants[0] = u_trig.step_r == {gap_r == GAP_W'(3), gap_r == GAP_W'(2),
-                                            gap_r == GAP_W'(1)};
+    order_invariants[0] = (gap_r != '0) && (gap_r <= GAP_FULL) &&
+        (u_trig.step_r == {gap_r == GAP_W'(3), gap_r == GAP_W'(2), gap_r == GAP_W'(1)});
     order_invariants[1] = !u_trig.trig_pend_r || (u_trig.step_r[2:1] != '0);
     order_invariants[2] = !u_trig.cal_pend_r || (u_trig.step_r != '0);
     order_invariants[3] = port_count_r - decide_count_r == pending;
@@ -543,7 +543,7 @@ module tgr_formal_trigpath
 
     // Kept decisions wait in the descriptor queue or the output skid
     order_invariants[8] = kept_count_r - header_count_r == desc_count + skid_headers;
-    order_invariants[9] = (desc_count <= NUMBER_W'(TQ_DEPTH + SKIP_DEPTH)) &&
+    order_invariants[9] = (skid_state != 2'd3) && (desc_count <= NUMBER_W'(TQ_DEPTH + SKIP_DEPTH)) &&
         (desc_write == desc_read + DESC_PTR_W'(desc_count));
     order_invariants[10] = lost_run_r == u_trig.lost_since_r;
     order_invariants[11] = (probe_offset >= desc_count) || header_matches(desc_probe, probe);
@@ -590,7 +590,10 @@ module tgr_formal_trigpath
   // engine chain, hit, splice or truncation ever starts, and the walk of the
   // open event is the oldest one whose rows are not all read.
   localparam int ENGINE_CHAINS = NUM_WALKS * WIN_MAX;
+  localparam int CHAIN_W = WALK_W + OFFSET_W;
   localparam int MESSAGES = 4;
+  localparam int DEC_PTR_W = $clog2(CLOSE_DEPTH);
+  localparam int DEC_COUNT_W = $clog2(CLOSE_DEPTH + 1);
 
   logic [WALK_W-1:0] open_slot;
   logic              open_walk;
@@ -598,7 +601,13 @@ module tgr_formal_trigpath
   logic [NUM_GROUPS-1:0] lists_empty;
   logic              queues_empty;
   logic              trailer_queued;
-  logic [      11:0] trailer_invariants;
+  logic              rows_held;
+  logic [ NUM_WALKS-1:0] rows_left;
+  logic [ NUM_WALKS-1:0] waiting_walk;
+  logic [ NUM_WALKS-1:0] walk_sane;
+  logic [     WALK_W:0] walks_waiting;
+  logic [ WALK_W-1:0] next_slot;
+  logic [      15:0] trailer_invariants;
 
   assign open_slot = u_evb.slot_r;
   assign open_walk = (u_evb.state_r == 2'd1) || (u_evb.state_r == 2'd2);
@@ -610,9 +619,10 @@ module tgr_formal_trigpath
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_idle
     always_comb begin
-      held_t      held_word;
-      held_t      held_read;
-      decide_t    decide_word;
+      held_t                  held_word;
+      held_t                  held_read;
+      decide_t                decide_word;
+      logic [DEC_PTR_W-1:0]   offset;
       engine_idle[g] = (u_walk.g_engine[g].u_engine.live_r == '0) &&
           (u_walk.g_engine[g].u_engine.busy_r == '0) &&
           (u_walk.g_engine[g].u_engine.u_issue.count_r == '0) &&
@@ -621,28 +631,72 @@ module tgr_formal_trigpath
           !u_walk.g_engine[g].u_engine.lnk_pend_r && !u_walk.g_engine[g].u_engine.dat_pend_r &&
           (u_expire.g_group[g].u_splice_fifo.count_r == '0) &&
           (u_evb.g_slot[g].u_buffer.count_r == '0);
+
+      // Check the lists a row or a queue can still hand on
       held_read = held_t'(u_expire.g_group[g].u_held_ram.g_flops.rd_data_r);
-      lists_empty[g] = (u_walk.ins_data_r[g].list.count == '0) &&
-          (held_read.list.count == '0) &&
-          (!(u_expire.msg_state_r == 3'd4) || (u_expire.release_r[g].count == '0));
+      lists_empty[g] = (!u_walk.ins_valid_r || (u_walk.ins_data_r[g].list.count == '0)) &&
+          (!(u_walk.hr_wait_r || (u_expire.msg_state_r == 3'd3)) ||
+           (held_read.list.count == '0)) &&
+          ((u_expire.msg_state_r != 3'd4) || (u_expire.release_r[g].count == '0));
       for (int r = 0; r < HELD_ROWS; r++) begin
         held_word = held_t'(u_expire.g_group[g].u_held_ram.g_flops.mem_r[r]);
-        if (held_word.list.count != '0) begin
+        if ((u_expire.refs_r[r] != '0) && (held_word.list.count != '0)) begin
           lists_empty[g] = 1'b0;
         end
       end
       for (int i = 0; i < CLOSE_DEPTH; i++) begin
         decide_word = decide_t'(u_expire.g_dec[g].u_dec_fifo.mem_r[i]);
-        if (decide_word.list.count != '0) begin
+        offset = DEC_PTR_W'(i) - u_expire.g_dec[g].u_dec_fifo.rd_ptr_r;
+        if ((DEC_COUNT_W'(offset) < u_expire.g_dec[g].u_dec_fifo.count_r) &&
+            (decide_word.list.count != '0)) begin
           lists_empty[g] = 1'b0;
         end
       end
     end
   end
 
+  // Check that rows still to be read are held
+  always_comb begin
+    logic [HELD_W-1:0] row;
+    rows_held = 1'b1;
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      for (int o = 0; o < WIN_MAX; o++) begin
+        row = u_walk.first_row_r[w] + HELD_W'(o);
+        if (u_walk.busy_r[w] && (WIN_W'(o) >= u_walk.read_offset_r[w]) &&
+            (WIN_W'(o) < u_walk.window_r[w]) && (u_expire.refs_r[row] == '0)) begin
+          rows_held = 1'b0;
+        end
+      end
+    end
+    row = u_walk.first_row_r[u_walk.hr_wait_chain_r[CHAIN_W-1:OFFSET_W]] +
+        HELD_W'(u_walk.hr_wait_chain_r[OFFSET_W-1:0]);
+    if (u_walk.hr_wait_r && (u_expire.refs_r[row] == '0)) begin
+      rows_held = 1'b0;
+    end
+  end
+
+  // Check walks that the event builder has not begun
+  assign walks_waiting = u_evb.starts_r - u_evb.begun_r;
+  assign next_slot = u_evb.begun_r[WALK_W-1:0];
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      rows_left[w] = u_walk.busy_r[w] && (u_walk.read_offset_r[w] != u_walk.window_r[w]);
+      waiting_walk[w] = ((WALK_W + 1)'(WALK_W'(w) - next_slot) < walks_waiting) ||
+          (open_walk && (WALK_W'(w) == open_slot));
+      walk_sane[w] = !waiting_walk[w] || (u_walk.busy_r[w] && (u_walk.window_r[w] != '0) &&
+          (u_walk.window_r[w] <= WIN_W'(WIN_MAX)) &&
+          (u_walk.read_offset_r[w] <= u_walk.window_r[w]) &&
+          (!u_walk.ended_r[w] || u_evb.ended_r[w] ||
+           (u_walk.end_valid_r && (u_walk.end_slot_r == WALK_W'(w)))));
+    end
+  end
+
+  // Check walk counts and queued messages
   always_comb begin
     walk_msg_t message;
-    queues_empty = (u_walk.hit_valid_r == 1'b0);
+    logic [1:0] offset;
+    queues_empty = !u_walk.hit_valid_r;
     for (int w = 0; w < NUM_WALKS; w++) begin
       if (u_walk.pending_r[w] != '0) begin
         queues_empty = 1'b0;
@@ -655,7 +709,8 @@ module tgr_formal_trigpath
     end
     for (int i = 0; i < MESSAGES; i++) begin
       message = walk_msg_t'(u_walk.u_messages.mem_r[i]);
-      if (message.is_trunc) begin
+      offset  = 2'(i) - u_walk.u_messages.rd_ptr_r;
+      if ((3'(offset) < u_walk.u_messages.count_r) && message.is_trunc) begin
         queues_empty = 1'b0;
       end
     end
@@ -686,6 +741,15 @@ module tgr_formal_trigpath
     trailer_invariants[9] = !open_r || open_walk || trailer_queued;
     trailer_invariants[10] = !open_r || (timer_r != '0);
     trailer_invariants[11] = skid_state != 2'd3;
+    trailer_invariants[12] = rows_held;
+
+    // Walks are begun in dispatch order and read oldest first
+    trailer_invariants[13] = &walk_sane;
+    trailer_invariants[14] = (walks_waiting <= (WALK_W + 1)'(NUM_WALKS)) &&
+        (u_walk.dispatch_slot_r == u_evb.starts_r[WALK_W-1:0] + WALK_W'(u_walk.start_r)) &&
+        (!open_walk || (open_slot == next_slot - 1'b1));
+    trailer_invariants[15] = (open_walk && rows_left[open_slot]) ||
+        (walks_waiting == '0) || !rows_left[next_slot] || (u_walk.read_slot_r == next_slot);
   end
 
   // Assertions
@@ -706,7 +770,7 @@ module tgr_formal_trigpath
   end
 
 `ifdef CHECK_ORDER
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (i_rst_n) begin
       assert (decide_in_order);
       assert (header_in_order);
@@ -718,7 +782,7 @@ module tgr_formal_trigpath
 `endif
 
 `ifdef CHECK_TRAILER
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (i_rst_n) begin
       assert (!trailer_late);
       for (int i = 0; i < $bits(trailer_invariants); i++) begin
@@ -728,10 +792,10 @@ module tgr_formal_trigpath
   end
 `endif
 
-`ifdef CHECK_COVER
-  always_ff @(posedge i_clk) begin
+`ifdef CHECK_REACH
+  always_comb begin
     if (i_rst_n) begin
-      cover (trailer_take && open_r);
+      assert (!(trailer_take && open_r));
     end
   end
 `endif

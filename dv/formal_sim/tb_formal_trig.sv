@@ -12,6 +12,7 @@ module tb_formal_trig;
   int unsigned cycles;
   int unsigned cycle;
   int unsigned stall_percent;
+  int unsigned stall_left;
   int unsigned headers;
   int unsigned served_trailers;
   int unsigned skipped_headers;
@@ -81,6 +82,8 @@ module tb_formal_trig;
   endfunction
 
   // Draw one cycle of stimulus
+  // Even seeds also stop the encoder for 800 cycles now and then, long
+  // enough for the skip queue to fill and triggers to be lost.
   task automatic draw();
     fc_strobe  = chance(60);
     fc_cmd     = draw_cmd();
@@ -91,7 +94,13 @@ module tb_formal_trig;
     lnk_single = '0;
     lnk_double = '0;
     rd_grant   = NUM_GROUPS'($urandom);
-    item_ready = !chance(stall_percent);
+    if ((stall_left == 0) && (seed % 2 == 0) && chance(1) && chance(10)) begin
+      stall_left = 800;
+    end
+    item_ready = (stall_left == 0) && !chance(stall_percent);
+    if (stall_left != 0) begin
+      stall_left--;
+    end
     if (chance(1)) begin
       latency   = 2'($urandom);
       window    = draw_window();
@@ -133,6 +142,7 @@ module tb_formal_trig;
     end
     void'($urandom(seed));
     stall_percent = 5 + (seed % 4) * 20;
+    stall_left = 0;
     latency = 2'($urandom);
     window = draw_window();
     cal_delay = 9'(1 + ($urandom % 12));
