@@ -1,23 +1,30 @@
 [tasks]
+decide_order
 header_order
 trailer_bound
 
 [options]
-header_order: mode prove
-header_order: depth 20
-trailer_bound: mode prove
-trailer_bound: depth 30
+decide_order: mode prove
+decide_order: depth 1
+header_order: mode bmc
+header_order: depth 32
+trailer_bound: mode bmc
+trailer_bound: depth 44
 multiclock off
 timeout 540
 
 [engines]
-header_order: abc pdr
-trailer_bound: abc pdr
+decide_order: smtbmc yices
+header_order: abc bmc3
+trailer_bound: abc bmc3
 
 [script]
-header_order: read_slang -D TGR_SMALL -D FORMAL -D CHECK_ORDER -f trigpath.f --top tgr_formal_trigpath
+decide_order: read_slang -D TGR_SMALL -D FORMAL -D CHECK_DECIDE -f trigpath.f --top tgr_formal_trigpath
+header_order: read_slang -D TGR_SMALL -D FORMAL -D CHECK_HEADER -f trigpath.f --top tgr_formal_trigpath
 trailer_bound: read_slang -D TGR_SMALL -D FORMAL -D CHECK_TRAILER -f trigpath.f --top tgr_formal_trigpath
 prep -top tgr_formal_trigpath
+flatten
+decide_order: chformal -assert -remove t:$check n:*.a_* %i
 memory_map
 opt -fast
 

@@ -54,7 +54,7 @@ for software are in [sw/tgr_regs.h](sw/tgr_regs.h).
 | `rtl/` | RTL with `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) |
 | `rtl/prim/` | RAM wrappers, FIFO, skid buffer, arbiter, voted register, SECDED |
 | `dv/` | unit and top-level testbenches, reference model, test list, Murphi models, mutants |
-| `formal/` | SymbiYosys proofs of the list path |
+| `formal/` | SymbiYosys proofs of the list path and the trigger path |
 | `doc/` | specification, microarchitecture, design review, test plan, verification reports |
 | `syn/` | flow configuration, constraints and macro simulation models |
 | `sw/` | C register header |
@@ -72,7 +72,7 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 | `make test` | unit, list-path and top-level tests | yes |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
-| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants | yes |
+| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, and trigger-order and trailer-time proofs of the trigger path | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
 | `make synth` | synthesis of the full design on ASAP7 and its timing before placement | no |
