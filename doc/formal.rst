@@ -427,6 +427,9 @@ read first, and walks are begun in dispatch order. They are checked in
 simulation only. The formal task checks the bound alone, and
 ``CHECK_TRAILER_INDUCTION`` adds them for a k-induction run.
 
+The invariants read registers of all four units by hierarchical name, so a
+change to those names must be followed in the harness.
+
 Primitive assertions (FIFO overflow and underflow, count range, skid state,
 RAM address range) are checked in the two bounded tasks. They are removed
 from ``decide_order``, whose invariants do not cover the walk and expire
@@ -435,7 +438,46 @@ queues.
 Results
 ~~~~~~~
 
-RUN_TIMES_PLACEHOLDER
+``decide_order`` is proved by 1-induction, which holds for every depth.
+``header_order`` and ``trailer_bound`` are bounded model checks from reset,
+and a depth of ``N`` again covers the reset cycle and the ``N - 1`` cycles
+after it. The run times below were measured by ``make formal`` with two jobs
+in parallel, together with the list-path tasks, on a shared machine.
+
+=============  ==========  =====  ===============  =======
+Property       Mode        Depth  Engine           Time
+=============  ==========  =====  ===============  =======
+decide_order   prove       1      smtbmc yices     TIME_DECIDE
+header_order   bmc         32     abc bmc3         TIME_HEADER
+trailer_bound  bmc         44     abc bmc3         TIME_TRAILER
+trig_twins     sim         8 x    Verilator        TIME_TWINS
+                           20,000
+                           cycles
+=============  ==========  =====  ===============  =======
+
+With strobes 12 cycles apart, depth 32 covers the triggers of the first
+three strobes. The first served header can be taken in cycle 26 (BCR in
+cycle 1, TRIG in cycle 13, LATENCY and WINDOW 1), so depth 44 checks the
+16-cycle bound for every served header taken up to cycle 27. The same run
+with the bound set to 5 cycles fails in cycle 31, which shows that the check
+is reached. Each further step costs close to a minute, which keeps both depths
+inside the ten minutes allowed for a task.
+
+Both bounded properties were attempted unbounded twice. ``abc pdr`` ran for
+nine minutes on each, before the invariants were written, without
+converging. K-induction with the invariants above then proved
+``decide_order``, but for ``header_order`` the induction step with the
+descriptor queue (64 entries, counted relative to its read pointer) and the
+whole served-trigger queue in its cone did not return: yices ran for eight
+minutes at depths 1 to 8, bitwuzla for five minutes at depth 4 and
+boolector for two minutes at depth 1 before they were stopped. For
+``trailer_bound`` the induction found states outside the reachable set that
+the thirteen invariants do not exclude, the first being a walk message for a
+held row with no references left. Excluding them needs a count of the
+references of every held row across the served-trigger queue, the expire's
+close queue and the walk messages, and a record of the held rows written
+since reset, because the held ring is not reset. Both properties therefore
+stay bounded at the depths above.
 
 Findings
 ~~~~~~~~

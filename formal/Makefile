@@ -89,7 +89,7 @@ clean:
 
 # Trigger-path proofs and their simulation twin
 
-TRIG_PROPERTIES := header_order trailer_bound
+TRIG_PROPERTIES := decide_order header_order trailer_bound
 TRIG_SIM_DIR := $(BUILD)/trig_sim
 TRIG_SOURCES := trigpath.sby trigpath.f tgr_formal_trigpath.sv $(wildcard $(ROOT)/rtl/*.sv) \
   $(wildcard $(ROOT)/rtl/prim/*.sv)

@@ -23,7 +23,6 @@ module tgr_formal_trigpath
     input logic [           7:0] i_watch
 );
 
-  localparam bit CHECK_L1ID = `ifdef NO_L1ID 1'b0 `else 1'b1 `endif;
   localparam int STROBE_GAP = CROSSING_CYCLES;
   localparam int GAP_W = $clog2(STROBE_GAP + 1);
   localparam int DECIDE_DELAY = 3;
@@ -396,7 +395,7 @@ module tgr_formal_trigpath
   assign decide_in_order = !decide || !watched(decide_count_r) ||
       ((decide_count_r != port_count_r) &&
        (u_trig.decide_tag == port_tag_r[slot(decide_count_r)]) &&
-       (!CHECK_L1ID || (u_trig.l1id_r == port_l1id_r[slot(decide_count_r)])));
+       (u_trig.l1id_r == port_l1id_r[slot(decide_count_r)]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -430,7 +429,7 @@ module tgr_formal_trigpath
   assign header_in_order = !header_take || !watched(header_count_r) ||
       ((header_count_r != kept_count_r) &&
        (item.header.tag == kept_tag_r[slot(header_count_r)]) &&
-       (!CHECK_L1ID || (item.header.l1id == kept_l1id_r[slot(header_count_r)])) &&
+       (item.header.l1id == kept_l1id_r[slot(header_count_r)]) &&
        (item.header.skipped == kept_skipped_r[slot(header_count_r)]) &&
        (item.header.lost == kept_lost_r[slot(header_count_r)]));
 
@@ -519,7 +518,7 @@ module tgr_formal_trigpath
   function automatic logic header_matches(input event_desc_t header,
                                           input logic [NUMBER_W-1:0] number);
     return (header.tag == kept_tag_r[slot(number)]) &&
-        (!CHECK_L1ID || (header.l1id == kept_l1id_r[slot(number)])) &&
+        (header.l1id == kept_l1id_r[slot(number)]) &&
         (header.skipped == kept_skipped_r[slot(number)]) &&
         (header.lost == kept_lost_r[slot(number)]);
   endfunction
@@ -792,18 +791,6 @@ module tgr_formal_trigpath
   end
 `endif
 
-`ifdef CHECK_ORDER
-  always_comb begin
-    if (i_rst_n) begin
-      assert (decide_in_order);
-      assert (header_in_order);
-      for (int i = 0; i < $bits(order_invariants); i++) begin
-        assert (order_invariants[i]);
-      end
-    end
-  end
-`endif
-
 `ifdef CHECK_TRAILER
   always_comb begin
     if (i_rst_n) begin
@@ -819,14 +806,6 @@ module tgr_formal_trigpath
       for (int i = 0; i < $bits(trailer_invariants); i++) begin
         assert (trailer_invariants[i]);
       end
-    end
-  end
-`endif
-
-`ifdef CHECK_REACH
-  always_comb begin
-    if (i_rst_n) begin
-      assert (!(trailer_take && open_r));
     end
   end
 `endif

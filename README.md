@@ -100,9 +100,11 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_expire`: setup +473 ps or more, hold +13 ps or more, 0 violations | `make pnr PNR_UNITS=...` |
 | Synthesized netlist in a top-level test | passes | `smoke` passes on seeds 1 to 4 | `make -C syn gl-test` |
 
-The formal proofs are bounded at depths 12 to 17 cycles, including the
-induction invariants of the list path at 12, and the Murphi
-models explore about 2.5 million and 1.0 million states. The details are in
+The list-path proofs are bounded at depths 12 to 17 cycles, including the
+induction invariants at 12. On the trigger path, the order of decisions is
+proved by induction, unbounded, while the order of headers is bounded at 32
+cycles and the 16-cycle trailer bound at 44 cycles. The Murphi models explore
+about 2.5 million and 1.0 million states. The details are in
 [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
 The synthesis figures are taken before placement, without wire loads, and
 [doc/implementation.rst](doc/implementation.rst) says what they leave out.
@@ -113,5 +115,7 @@ The synthesis figures are taken before placement, without wire loads, and
 |---|---|
 | `make pnr` has run on four units only | `tgr_lane`, `tgr_csr`, `tgr_enc` and `tgr_expire` route with no violations and positive setup and hold slack at both corners. The six larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
+| `tgr_expire` rejects a close with five references | Its check `a_close_refs_range` allows at most four, but a crossing covered by four served triggers of WINDOW 4 and a calibration trigger on one strobe carries five. The trigger-path simulation therefore draws WINDOW 1 to 3. |
+| Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive, so they are proved to 32 and 44 cycles. The trailer bound is also not derived for a full walk message queue. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
