@@ -438,22 +438,23 @@ queues.
 Results
 ~~~~~~~
 
-``decide_order`` is proved by 1-induction, which holds for every depth.
+``decide_order`` is proved by 1-induction, so it holds at every depth.
 ``header_order`` and ``trailer_bound`` are bounded model checks from reset,
 and a depth of ``N`` again covers the reset cycle and the ``N - 1`` cycles
 after it. The run times below were measured by ``make formal`` with two jobs
-in parallel, together with the list-path tasks, on a shared machine.
+in parallel, together with the list-path tasks, on a shared machine. The
+whole run of nine results took 13 minutes. The twins' time excludes the
+Verilator build, which was already in place from an earlier run.
 
-=============  ==========  =====  ===============  =======
-Property       Mode        Depth  Engine           Time
-=============  ==========  =====  ===============  =======
-decide_order   prove       1      smtbmc yices     TIME_DECIDE
-header_order   bmc         32     abc bmc3         TIME_HEADER
-trailer_bound  bmc         44     abc bmc3         TIME_TRAILER
-trig_twins     sim         8 x    Verilator        TIME_TWINS
-                           20,000
-                           cycles
-=============  ==========  =====  ===============  =======
+=============  =====  ==========  ===============  ======
+Property       Mode   Depth       Engine           Time
+=============  =====  ==========  ===============  ======
+decide_order   prove  1           smtbmc yices     10 s
+header_order   bmc    32          abc bmc3         325 s
+trailer_bound  bmc    44          abc bmc3         248 s
+trig_twins     sim    8 x 20,000  Verilator        2 s
+                      cycles
+=============  =====  ==========  ===============  ======
 
 With strobes 12 cycles apart, depth 32 covers the triggers of the first
 three strobes. The first served header can be taken in cycle 26 (BCR in
