@@ -483,17 +483,16 @@ stay bounded at the depths above.
 Findings
 ~~~~~~~~
 
-The check ``a_close_refs_range`` of ``tgr_expire`` requires a close to carry
+The check ``a_close_refs_range`` of ``tgr_expire`` required a close to carry
 at most four references (``WIN_MAX``), but the close channel allows five,
 because a TRIG and a calibration trigger on one strobe are both served with
-the same window. The twin run with WINDOW 4 stops on it. For example, TRIG on
-four consecutive strobes with WINDOW 4 and a calibration trigger that fires
-on the fourth gives one crossing five served triggers, its close carries
-five references and the check fails (seed 3, 39,315 ns). The expire stores
-the count in three bits and releases the row after five walk messages, so
-only the check disagrees with the specification. Until it is widened, the
-testbench draws WINDOW from 1 to 3, and WINDOW 4 is covered by the proofs
-only.
+the same window. The twin run with WINDOW 4 stopped on it. For example, TRIG
+on four consecutive strobes with WINDOW 4 and a calibration trigger that
+fires on the fourth gives one crossing five served triggers, and its close
+carries five references. The expire stores the count in three bits and
+releases the row after five walk messages, so only the check disagreed with
+the specification. The check now allows ``WIN_MAX + 1``, and the testbench
+draws WINDOW from 1 to 4.
 
 Left out
 ~~~~~~~~

@@ -289,9 +289,11 @@ module tgr_csr
 
   // Register the increments
   // The increments are summed in tgr_top from combinational unit outputs, so
-  // they are taken into a register here before the counter adders.
+  // they are taken into a register here before the counter adders. A clear
+  // drops the registered increment too, so that it still wins over the
+  // increments of its own cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_presetn) begin
+    if (!i_presetn || clear) begin
       inc_r <= '0;
     end else begin
       inc_r <= i_inc;

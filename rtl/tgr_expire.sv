@@ -393,9 +393,11 @@ module tgr_expire
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_take |-> o_close_ready)
   else $error("tgr_expire: close taken while full");
 
+  // A calibration trigger can share a strobe with a TRIG of the same window,
+  // so a crossing can be covered by one more trigger than WINDOW allows.
   a_close_refs_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_close_take |-> int'(i_close_refs) <= WIN_MAX)
+                   i_close_take |-> int'(i_close_refs) <= WIN_MAX + 1)
   else $error("tgr_expire: close reference count out of range");
 
   a_close_never_waits_for_row :

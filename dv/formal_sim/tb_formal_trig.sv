@@ -72,13 +72,9 @@ module tb_formal_trig;
     return FC_NOP;
   endfunction
 
-  // Draw WINDOW from 1 to 3
-  // Four served triggers of WINDOW 4 and a calibration trigger on one strobe
-  // give a crossing five references, which the spec allows but the
-  // a_close_refs_range check of tgr_expire rejects, so WINDOW 4 is left to
-  // the proof.
+  // Draw WINDOW from 1 to 4
   function automatic logic [1:0] draw_window();
-    return 2'($urandom % 3);
+    return 2'($urandom);
   endfunction
 
   // Draw one cycle of stimulus

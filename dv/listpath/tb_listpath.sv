@@ -869,8 +869,10 @@ module tb_listpath;
       end
 
       // Count prefetch reads issued behind an uncorrectable response
+      // A read that follows the response takes the decoded pointer as its
+      // address inside the bucket.
       if (pf_valid[g] && pf_grant[g] && lnk_double[g] && (squash_entry[g] != NO_ENTRY) &&
-          (int'(pf_entry[g]) == squash_entry[g])) begin
+          (int'(pf_follow[g] ? lnk_next[g] : pf_entry[g]) == squash_entry[g])) begin
         squash_seen[g]++;
       end
     end

@@ -115,7 +115,6 @@ The synthesis figures are taken before placement, without wire loads, and
 |---|---|
 | `make pnr` has run on four units only | `tgr_lane`, `tgr_csr`, `tgr_enc` and `tgr_expire` route with no violations and positive setup and hold slack at both corners. The six larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
-| `tgr_expire` rejects a close with five references | Its check `a_close_refs_range` allows at most four, but a crossing covered by four served triggers of WINDOW 4 and a calibration trigger on one strobe carries five. The trigger-path simulation therefore draws WINDOW 1 to 3. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive, so they are proved to 32 and 44 cycles. The trailer bound is also not derived for a full walk message queue. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
