@@ -59,6 +59,18 @@ stamp         8:0      BCID of the crossing the hit belongs to
 Pixel ``i`` of a region sits in column ``i / 4`` and row ``i mod 4``. A ToT
 value is carried for every pixel but sent only for hit pixels.
 
+Column-group rate
+~~~~~~~~~~~~~~~~~
+
+The instance takes up to four records a cycle from the eight ports and serves
+the ports round robin. Behind the ports, each of the four groups takes one
+item a cycle, and one of its items in every crossing is the close marker. So
+while every group has free entries and at least four ports offer a record in
+every cycle, the ports take at least 44 records per crossing, counted from a
+strobe at which no record waits inside the instance. With all eight ports
+offering in every cycle under the same conditions, no port waits more than 4
+cycles between two handshakes.
+
 Fast commands
 ~~~~~~~~~~~~~
 

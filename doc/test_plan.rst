@@ -193,6 +193,30 @@ buffer_full        40 hits per crossing, LATENCY 500, WINDOW 4, triggers every
                    a hit that was not taken. The load then drops to 4 hits
                    per crossing, and once the full crossings have closed and
                    their events have left, no record is lost or missing.
+link_error_data    Pointer bits 0 and 1 flipped in link word 1 of every group
+                   under a stored crossing of 40 records, so that the word
+                   points at its own entry. The event is served and truncated
+                   with two hits of every group, UNCORRECTABLE reads 4, LEAKED
+                   32 and TRUNCATED 1, and later events are exact. After a
+                   reset, the same two bits are flipped in word 10 of every
+                   free list, which then points at entry 8, and the fresh
+                   entries are used up at 40 hits per crossing.
+                   STATUS.FLIST_ERR is set, UNCORRECTABLE reads 4, LEAKED
+                   counts, no event is truncated and no record is lost.
+group_empty        As the free-list part of link_error_data for group 0 only.
+                   Once group 0 has lost its free list, 400 crossings run at
+                   40 hits per crossing and 100 at 8, with a trigger every 15
+                   crossings. At most five records (the stream depth and one)
+                   may be lost for entries up to the cut, none after it, and
+                   no record may be missing from an event.
+ingress_rate       Every port offers a record in every cycle for 200
+                   crossings at LATENCY 16 and WINDOW 1, with a trigger every
+                   20 crossings. At every strobe at least 44 records per
+                   crossing must have been taken since the start. The records
+                   taken in each cycle are printed as a histogram.
+ingress_fair       The load of ingress_rate. No port may wait more than 4
+                   cycles between two handshakes. The records and the longest
+                   wait of every port are printed.
 =================  ===========================================================
 
 The hit-loss tests run 20,000 crossings by default. For the full figure of the

@@ -37,12 +37,17 @@ sed 's/^module tgr_top(/module tgr_top_netlist(/' "$netlist" > "$work/tgr_top_ne
 
 # Point the fault paths at placeholders
 # The netlist keeps no link RAM array or named copy register, so the tests
-# that write into the design fail on their placeholder check.
+# that write into the design fail on their placeholder check. The steering
+# check and the free-count cover are left out of the netlist build.
 cat > "$work/include/tb_paths.svh" <<'PATHS'
+`ifndef TB_PATHS_SVH
+`define TB_PATHS_SVH
 `define TGR_LINK_PATH_PLACEHOLDER
 `define TGR_LINK_WORD(group, entry) tb_top.link_word_placeholder[group][entry]
 `define TGR_LATENCY_PATH_PLACEHOLDER
 `define TGR_LATENCY_COPY0 tb_top.link_word_placeholder[0][0]
+`define TGR_STEER_PATH_PLACEHOLDER
+`endif
 PATHS
 
 # Collect sources

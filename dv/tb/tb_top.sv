@@ -1946,6 +1946,464 @@ module tb_top;
     check_counters();
   endtask
 
+  // Link word bits of pointer bits 0 and 1
+  // The link word is an extended Hamming code with the entry index at code
+  // positions 3, 5, 6, 7, 9 to 15 and 17, so these two flips change the
+  // pointer and leave a double error.
+  localparam logic [LINK_W-1:0] POINTER_BITS = LINK_W'((1 << 3) | (1 << 5));
+
+  // Read one link word
+  function automatic logic [LINK_W-1:0] read_link_word(int group, int entry);
+    case (group)
+      0: return `TGR_LINK_WORD(0, entry);
+      1: return `TGR_LINK_WORD(1, entry);
+      2: return `TGR_LINK_WORD(2, entry);
+      default: return `TGR_LINK_WORD(3, entry);
+    endcase
+  endfunction
+
+  // Take the entry index out of a link word
+  function automatic int link_pointer(logic [LINK_W-1:0] word);
+    int pointer;
+    int bit_index;
+    pointer   = 0;
+    bit_index = 0;
+    for (int position = 3; position < LINK_W; position++) begin
+      if (position != 4 && position != 8 && position != 16) begin
+        pointer |= int'(word[position]) << bit_index;
+        bit_index++;
+      end
+    end
+    return pointer;
+  endfunction
+
+  // Read one counter
+  task automatic read_counter(logic [11:0] addr, output longint value);
+    logic [31:0] data;
+    apb_read(addr, data);
+    value = longint'(data);
+  endtask
+
+  // Wait until STATUS.FLIST_ERR is set
+  task automatic wait_free_list_error(int limit, output int waited);
+    logic [31:0] status;
+    status = 0;
+    waited = 0;
+    while (!status[1] && waited < limit) begin
+      u_fast_cmd.wait_strobes(10);
+      waited += 10;
+      apb_read(REG_STATUS, status);
+    end
+    info($sformatf("STATUS.FLIST_ERR %0d after %0d crossings", status[1], waited));
+    check(status[1], $sformatf("STATUS.FLIST_ERR clear after %0d crossings", waited));
+    if (status[1]) free_list_errors++;
+  endtask
+
+  // Leave an untriggered list of 200 records on every free list
+  // Fresh entries are handed out from entry 0, so every group's list links
+  // entries 0, 1, 2 and so on, and the free-list prefetch reads word 9 and
+  // then word 10 once the fresh entries are used up (see flist_phantom).
+  task automatic park_free_list(int latency);
+    allow_truncation = 1;
+    allow_entry_loss = 1;
+    hits_mean = 0;
+    drain = 2;
+    start_up(latency, 1);
+    run_crossings(4);
+
+    // Arm the matrix away from the strobe edge so the next strobe takes it
+    @(negedge clk);
+    u_matrix.extra_hits = 200;
+    u_matrix.extra_crossings = 1;
+    u_fast_cmd.wait_strobes(1);
+    run_crossings(latency + 30);
+  endtask
+
+  // Cut a free list by two flipped pointer bits at word 10
+  // Word 10 points at entry 11, and the flips turn that into entry 8, which
+  // the pool has already handed out.
+  localparam int CUT_WORD = 10;
+
+  task automatic cut_free_list(int group);
+    int pointer;
+    pointer = link_pointer(read_link_word(group, CUT_WORD));
+    check(pointer == CUT_WORD + 1, $sformatf(
+          "group %0d free-list word %0d points at %0d before the fault, expected %0d",
+          group,
+          CUT_WORD,
+          pointer,
+          CUT_WORD + 1
+          ));
+    flip_link_word(group, CUT_WORD, POINTER_BITS);
+    info($sformatf(
+         "group %0d: pointer bits 0 and 1 flipped in free-list word %0d, now pointing at %0d",
+         group,
+         CUT_WORD,
+         link_pointer(read_link_word(group, CUT_WORD))
+         ));
+  endtask
+
+  // Flip pointer bits in a triggered sublist and then in a free list
+  task automatic test_link_error_data();
+    localparam int RECORDS = 40;
+    localparam int BAD_WORD = 1;
+    int latency = 40;
+    int waited;
+    int pointer;
+    longint uncorrectable;
+    longint leaked;
+    longint truncated;
+    longint walk_leaked;
+    tb_lane_event seen;
+    allow_truncation = 1;
+    allow_entry_loss = 1;
+    hits_mean = 0;
+    drain = 0;
+    scoreboard_h.keep_events = 1;
+    start_up(latency, 1);
+    run_crossings(4);
+
+    // Store one crossing of 40 records
+    // The groups take about ten records each, so every sublist holds
+    // entries 0, 1, 2 and more, linked in that order.
+    @(negedge clk);
+    u_matrix.extra_hits = RECORDS;
+    u_matrix.extra_crossings = 1;
+    u_fast_cmd.wait_strobes(1);
+    run_crossings(5);
+
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    // Turn word 1 of every sublist into a pointer to itself
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      pointer = link_pointer(read_link_word(group, BAD_WORD));
+      check(pointer == BAD_WORD + 1, $sformatf(
+            "group %0d sublist word %0d points at %0d before the fault, expected %0d",
+            group,
+            BAD_WORD,
+            pointer,
+            BAD_WORD + 1
+            ));
+      flip_link_word(group, BAD_WORD, POINTER_BITS);
+    end
+    info($sformatf("pointer bits 0 and 1 flipped in sublist word %0d of every group", BAD_WORD));
+    u_fast_cmd.wait_strobes(latency - 6);
+    u_fast_cmd.send(FC_TRIG, 5'd4);
+    run_crossings(20);
+
+    // Check the truncated event and the counts
+    // Each walk ends at entry 1, so two records of every group are sent and
+    // the rest of each sublist is leaked.
+    check(scoreboard_h.event_log.size() == 1, $sformatf(
+          "%0d events after one trigger", scoreboard_h.event_log.size()));
+    read_counter(REG_UNCORRECTABLE, uncorrectable);
+    read_counter(REG_LEAKED, leaked);
+    read_counter(REG_TRUNCATED, truncated);
+    if (scoreboard_h.event_log.size() > 0) begin
+      seen = scoreboard_h.event_log[0];
+      info($sformatf(
+           "event: skipped %0d truncated %0d, %0d hits; UNCORRECTABLE %0d LEAKED %0d TRUNCATED %0d",
+           seen.skipped,
+           seen.truncated,
+           seen.hit_count,
+           uncorrectable,
+           leaked,
+           truncated
+           ));
+      check(!seen.skipped && seen.truncated, $sformatf(
+            "event skipped %0d truncated %0d, expected served and truncated",
+            seen.skipped,
+            seen.truncated
+            ));
+      check(seen.hit_count == 2 * NUM_GROUPS, $sformatf(
+            "truncated event carries %0d hits, expected %0d", seen.hit_count, 2 * NUM_GROUPS));
+      check(longint'(seen.hit_count) + leaked == RECORDS, $sformatf(
+            "%0d hits sent and %0d leaked, expected %0d in all", seen.hit_count, leaked, RECORDS));
+    end
+    check(uncorrectable == NUM_GROUPS, $sformatf(
+          "UNCORRECTABLE reads %0d, expected %0d", uncorrectable, NUM_GROUPS));
+    check(leaked == RECORDS - 2 * NUM_GROUPS, $sformatf(
+          "LEAKED reads %0d, expected %0d", leaked, RECORDS - 2 * NUM_GROUPS));
+    check(truncated == 1, $sformatf("TRUNCATED reads %0d, expected 1", truncated));
+    walk_leaked = leaked;
+
+    // Traffic goes on after the walk error
+    hits_mean = 4;
+    u_fast_cmd.period = 10;
+    run_crossings(100);
+    drain_events();
+    check(scoreboard_h.truncated_events == 1, $sformatf(
+          "%0d events truncated, expected 1", scoreboard_h.truncated_events));
+    read_counter(REG_UNCORRECTABLE, uncorrectable);
+    check(uncorrectable == NUM_GROUPS, $sformatf(
+          "UNCORRECTABLE reads %0d after the traffic, expected %0d", uncorrectable, NUM_GROUPS));
+    check_counters();
+
+    // Cut every free list with a wrong pointer
+    // Both resets restart the counters and the fresh entries.
+    info("free-list part");
+    scoreboard_h.keep_events = 0;
+    u_fast_cmd.period = 0;
+    park_free_list(20);
+    for (int group = 0; group < NUM_GROUPS; group++) cut_free_list(group);
+
+    // Use up the fresh entries without triggers
+    hits_mean = 40;
+    wait_free_list_error(1200, waited);
+    run_crossings(60);
+
+    // Traffic with triggers goes on
+    hits_mean = 8;
+    u_fast_cmd.period = 10;
+    run_crossings(300);
+    drain_events();
+    check_counters();
+    read_counter(REG_UNCORRECTABLE, uncorrectable);
+    read_counter(REG_LEAKED, leaked);
+    info($sformatf("after the cuts: UNCORRECTABLE %0d LEAKED %0d", uncorrectable, leaked));
+    check(uncorrectable == NUM_GROUPS, $sformatf(
+          "UNCORRECTABLE reads %0d, expected %0d for word %0d of every group",
+          uncorrectable,
+          NUM_GROUPS,
+          CUT_WORD
+          ));
+    check(leaked >= NUM_GROUPS, $sformatf("LEAKED reads %0d after %0d cuts", leaked, NUM_GROUPS));
+    check(scoreboard_h.truncated_events == 1, $sformatf(
+          "%0d events truncated, expected only the one of the walk error",
+          scoreboard_h.truncated_events
+          ));
+  endtask
+
+  // Cycles in which the cut group reports no free entry
+  longint unsigned cut_group_empty_cycles = 0;
+
+`ifndef TGR_STEER_PATH_PLACEHOLDER
+  always @(posedge clk) begin
+    if (rst_n && `TGR_FREE_COUNT(0) == 0) cut_group_empty_cycles++;
+  end
+`endif
+
+  // Cut the free list of group 0 and load the other groups
+  task automatic test_group_empty();
+    localparam int CUT_GROUP = 0;
+    int waited;
+    longint lost_hits;
+    longint late_hits;
+    longint lost_at_cut;
+    longint late_at_cut;
+    longint missing_at_cut;
+    park_free_list(20);
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    cut_free_list(CUT_GROUP);
+
+    // Use up the fresh entries so that group 0 loses its free list
+    // Triggers wait for the cut. With walks running, the free list is read
+    // long before the fresh entries run out, and the cut group keeps them.
+    hits_mean = 40;
+    wait_free_list_error(1200, waited);
+    u_fast_cmd.period = 15;
+    read_counter(REG_LOST_HITS, lost_at_cut);
+    read_counter(REG_LATE_HITS, late_at_cut);
+    missing_at_cut = scoreboard_h.model.tally.missing;
+    info($sformatf("at the cut: %0d records lost for entries", lost_at_cut - late_at_cut));
+
+    // Records queued for group 0 when its count fell may be dropped
+    check(lost_at_cut - late_at_cut <= STREAM_DEPTH + 1, $sformatf(
+          "%0d records lost for entries up to the cut, at most %0d may be queued for the cut group",
+          lost_at_cut - late_at_cut,
+          STREAM_DEPTH + 1
+          ));
+
+    // Load the instance while group 0 holds only what comes back
+    info("40 hits per crossing with group 0 cut");
+    cut_group_empty_cycles = 0;
+    run_crossings(400);
+    hits_mean = 8;
+    run_crossings(100);
+    drain_events();
+    read_counter(REG_LOST_HITS, lost_hits);
+    read_counter(REG_LATE_HITS, late_hits);
+    info($sformatf(
+         "after the cut: %0d records lost for entries, %0d missing, group %0d at zero free entries in %0d cycles",
+         (lost_hits - late_hits) - (lost_at_cut - late_at_cut),
+         scoreboard_h.model.tally.missing - missing_at_cut,
+         CUT_GROUP,
+         cut_group_empty_cycles
+         ));
+    check(lost_hits - late_hits == lost_at_cut - late_at_cut, $sformatf(
+          "%0d records lost for entries while three groups had room",
+          (lost_hits - late_hits) - (lost_at_cut - late_at_cut)
+          ));
+    check(scoreboard_h.model.tally.missing == missing_at_cut, $sformatf(
+          "%0d records missing from events after the cut",
+          scoreboard_h.model.tally.missing - missing_at_cut
+          ));
+    check(scoreboard_h.truncated_events == 0, $sformatf(
+          "%0d events truncated by the free-list cut", scoreboard_h.truncated_events));
+    check_counters();
+  endtask
+
+  // Offer a record on every port in every cycle
+  // Records are stamped with the current crossing and queued a few crossings
+  // deep, so none is late at LATENCY 16.
+  localparam int SATURATION_DEPTH = 16;
+  localparam int RECORDS_PER_CROSSING = GRANTS * (CROSSING_CYCLES - 1);
+  localparam int WAIT_BOUND = 4;
+
+  bit saturating = 0;
+  longint unsigned saturation_strobes = 0;
+  longint unsigned saturation_cycles = 0;
+  longint unsigned saturation_taken = 0;
+  longint unsigned saturation_short = 0;
+  longint unsigned saturation_idle_ports = 0;
+  longint unsigned port_taken[NUM_PORTS];
+  longint unsigned port_last[NUM_PORTS];
+  int port_wait_worst[NUM_PORTS];
+  longint unsigned taken_histogram[NUM_PORTS+1];
+
+  function automatic rec_t port_record(int port, logic [BCID_W-1:0] stamp);
+    rec_t rec;
+    rec.addr = ADDR_W'(port * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
+    rec.hitmap = PIXELS'(urange(1, 255));
+    rec.tot = $urandom;
+    rec.stamp = stamp;
+    return rec;
+  endfunction
+
+  // Count handshakes, then top the port queues up on every strobe
+  always @(posedge clk) begin
+    int taken;
+    if (saturating) begin
+      taken = $countones(cg_valid & cg_ready);
+      saturation_cycles++;
+      saturation_taken += taken;
+      taken_histogram[taken]++;
+      if (cg_valid != '1) saturation_idle_ports++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (cg_valid[p] && cg_ready[p]) begin
+          if (port_taken[p] > 0 && int'(cycle - port_last[p]) > port_wait_worst[p]) begin
+            port_wait_worst[p] = int'(cycle - port_last[p]);
+          end
+          port_taken[p]++;
+          port_last[p] = cycle;
+        end
+      end
+      if (fc_strobe) begin
+        saturation_strobes++;
+        if (saturation_taken < saturation_strobes * RECORDS_PER_CROSSING) saturation_short++;
+      end
+    end
+    if (saturating && fc_strobe) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        while (u_matrix.directed[p].size() < SATURATION_DEPTH) begin
+          u_matrix.directed[p].push_back(port_record(p, strobe_bcid));
+        end
+      end
+    end
+  end
+
+  // Drive every port for a number of crossings at LATENCY 16
+  task automatic saturate_ports(int count);
+    hits_mean = 0;
+    drain = 0;
+    start_up(LAT_MIN, 1);
+    u_fast_cmd.period = 20;
+    run_crossings(40);
+    foreach (port_taken[p]) begin
+      port_taken[p] = 0;
+      port_last[p] = 0;
+      port_wait_worst[p] = 0;
+    end
+    foreach (taken_histogram[i]) taken_histogram[i] = 0;
+
+    // Start on a strobe with the ingress empty
+    @(posedge clk iff fc_strobe);
+    @(negedge clk);
+    saturating = 1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (u_matrix.directed[p].size() < SATURATION_DEPTH) begin
+        u_matrix.directed[p].push_back(port_record(p, strobe_bcid));
+      end
+    end
+    info($sformatf("every port offering for %0d crossings", count));
+    run_crossings(count);
+    @(negedge clk);
+    saturating = 0;
+    info($sformatf(
+         "%0d records in %0d cycles (%.3f a cycle, %.1f a crossing), %0d crossings below %0d",
+         saturation_taken,
+         saturation_cycles,
+         real'(saturation_taken) / real'(saturation_cycles),
+         real'(saturation_taken) * CROSSING_CYCLES / real'(saturation_cycles),
+         saturation_short,
+         RECORDS_PER_CROSSING
+         ));
+    info($sformatf(
+         "records taken a cycle: 0 %0d, 1 %0d, 2 %0d, 3 %0d, 4 %0d, 5 %0d, 6 %0d, 7 %0d, 8 %0d",
+         taken_histogram[0],
+         taken_histogram[1],
+         taken_histogram[2],
+         taken_histogram[3],
+         taken_histogram[4],
+         taken_histogram[5],
+         taken_histogram[6],
+         taken_histogram[7],
+         taken_histogram[8]
+         ));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      info($sformatf(
+           "port %0d: %0d records, longest wait %0d cycles", p, port_taken[p], port_wait_worst[p]));
+    end
+    check(saturation_idle_ports == 0, $sformatf(
+          "%0d cycles with a port not offering, the stimulus did not saturate",
+          saturation_idle_ports
+          ));
+  endtask
+
+  // Records taken a crossing with every port offering
+  task automatic test_ingress_rate();
+    saturate_ports(crossings > 0 ? crossings : 200);
+    check(saturation_short == 0, $sformatf(
+          "%0d crossings ended with fewer than %0d records a crossing taken since the start",
+          saturation_short,
+          RECORDS_PER_CROSSING
+          ));
+    check(saturation_taken >= saturation_strobes * RECORDS_PER_CROSSING, $sformatf(
+          "%0d records taken in %0d crossings, expected at least %0d",
+          saturation_taken,
+          saturation_strobes,
+          saturation_strobes * RECORDS_PER_CROSSING
+          ));
+    drain_events();
+    check_counters();
+  endtask
+
+  // Longest wait of a port with every port offering
+  task automatic test_ingress_fair();
+    longint unsigned fewest;
+    longint unsigned most;
+    saturate_ports(crossings > 0 ? crossings : 200);
+    fewest = port_taken[0];
+    most   = port_taken[0];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(port_taken[p] > 0, $sformatf("port %0d never served", p));
+      check(port_wait_worst[p] <= WAIT_BOUND, $sformatf(
+            "port %0d waited %0d cycles between handshakes, bound %0d",
+            p,
+            port_wait_worst[p],
+            WAIT_BOUND
+            ));
+      if (port_taken[p] < fewest) fewest = port_taken[p];
+      if (port_taken[p] > most) most = port_taken[p];
+    end
+    info($sformatf("records a port: %0d to %0d", fewest, most));
+    drain_events();
+    check_counters();
+  endtask
+
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
     case (name)
@@ -2035,6 +2493,10 @@ module tb_top;
       "flist_error": test_flist_error();
       "flist_phantom": test_flist_phantom();
       "buffer_full": test_buffer_full();
+      "link_error_data": test_link_error_data();
+      "group_empty": test_group_empty();
+      "ingress_rate": test_ingress_rate();
+      "ingress_fair": test_ingress_fair();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
