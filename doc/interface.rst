@@ -63,13 +63,13 @@ Column-group rate
 ~~~~~~~~~~~~~~~~~
 
 The instance takes up to four records a cycle from the eight ports and serves
-the ports round robin. Behind the ports, each of the four groups takes one
-item a cycle, and one of its items in every crossing is the close marker. So
-while every group has free entries and at least four ports offer a record in
-every cycle, the ports take at least 44 records per crossing, counted from a
-strobe at which no record waits inside the instance. With all eight ports
-offering in every cycle under the same conditions, no port waits more than 4
-cycles between two handshakes.
+the ports round robin. Each of the four buffer groups stores one record a
+cycle, except in one cycle per crossing, which it spends on the close of a
+crossing. While every group has free entries and at least four ports offer a
+record in every cycle, the ports therefore take at least 44 records per
+crossing, counted from a strobe at which no record waits inside the instance.
+With all eight ports offering in every cycle under the same conditions, no
+port waits more than 4 cycles between two handshakes.
 
 Fast commands
 ~~~~~~~~~~~~~

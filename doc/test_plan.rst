@@ -207,8 +207,9 @@ group_empty        As the free-list part of link_error_data for group 0 only.
                    Once group 0 has lost its free list, 400 crossings run at
                    40 hits per crossing and 100 at 8, with a trigger every 15
                    crossings. At most five records (the stream depth and one)
-                   may be lost for entries up to the cut, none after it, and
-                   no record may be missing from an event.
+                   may be lost for entries up to the cut and none after it,
+                   and a record may be missing from an event only if it was
+                   lost at the cut.
 ingress_rate       Every port offers a record in every cycle for 200
                    crossings at LATENCY 16 and WINDOW 1, with a trigger every
                    20 crossings. At every strobe at least 44 records per
@@ -217,6 +218,8 @@ ingress_rate       Every port offers a record in every cycle for 200
 ingress_fair       The load of ingress_rate. No port may wait more than 4
                    cycles between two handshakes. The records and the longest
                    wait of every port are printed.
+steer_most_free    group_empty with ``+steer_check``, which turns on the
+                   steering assertion (see Known limits). Known to fail.
 =================  ===========================================================
 
 The hit-loss tests run 20,000 crossings by default. For the full figure of the
@@ -381,31 +384,35 @@ would need.
      - Not shown at the top level
    * - Ingress takes up to four records a cycle from the eight ports, four
        times the mean load of 12 hits per crossing
-     - buffer_full, flist_phantom, counters_clear, hit_loss_20
-     - buffer_full and flist_phantom offer 40 hits per crossing and
-       counters_clear 36, which is about three records a cycle, and every
-       stored record must appear in its events. The highest load at which
-       records must be stored without loss is hit_loss_20 at 20 hits per
-       crossing.
-     - The rate is not checked at the top level, and ``interface.rst`` does
-       not state it. The unit test ingress checks four stream items a cycle
-       while groups have room and at most four grants a cycle. A top-level
-       test needs the rate in the specification, then 48 or more hits per
-       crossing at a LATENCY short enough that the buffer does not fill, and
-       a count of records taken in every cycle in which four or more ports
-       offer one.
+     - ingress_rate, buffer_full, flist_phantom, counters_clear, hit_loss_20
+     - ingress_rate offers a record on every port in every cycle for 200
+       crossings at LATENCY 16, where the buffer holds under 1,000 records,
+       and counts the handshakes. At every strobe at least 44 records per
+       crossing must have been taken since the start, the rate that
+       ``interface.rst`` states (Column-group rate). buffer_full and
+       flist_phantom offer 40 hits per crossing and counters_clear 36, and
+       every stored record must appear in its events.
+     - Only loads of all eight ports are run. Four to seven ports offering,
+       and groups short of entries, are not run at the top level. The unit
+       test ingress checks four stream items a cycle while groups have room
+       and at most four grants a cycle.
    * - Ingress arbitrates fairly between the ports and holds records in skid
        buffers
-     - buffer_full, flist_phantom, counters_clear, random
-     - At 36 to 40 hits per crossing the eight ports compete for the four
-       grants. The testbench holds every record until it is taken, and the
+     - ingress_fair, buffer_full, flist_phantom, counters_clear, random
+     - ingress_fair runs the load of ingress_rate and requires every port to
+       complete a handshake at least once every 4 cycles, the bound of
+       ``interface.rst``. The bound follows from the round robin, which
+       serves a port again after seven records of the other ports, and from
+       the groups, which take one item a cycle and one close marker a
+       crossing, so any 4 cycles hold at least 12 grants. At 36 to 40 hits
+       per crossing the eight ports compete for the four grants. The testbench holds every record until it is taken, and the
        model judges it by its handshake cycle, so a record that waits in a
        skid buffer while its crossing closes must still appear in its events.
        random runs LATENCY down to 16 (S3).
-     - Fairness is not checked at the top level, and the specification gives
-       no bound on the wait of a port. prim checks ``tgr_rr_multi`` against a
-       reference and for fairness, and ingress checks that a stalled stream
-       head stays stable.
+     - Fairness is checked only with all eight ports offering and every group
+       holding entries. prim checks ``tgr_rr_multi`` against a reference and
+       for fairness, and ingress checks that a stalled stream head stays
+       stable.
    * - Ingress drops and counts late records
      - close_edge, late_rule, core_reset, counters_clear
      - close_edge takes a record in the cycle after the closing strobe in
@@ -416,16 +423,24 @@ would need.
        model at the end of every test.
      - None.
    * - Ingress steers each record to the group with the most free space
-     - None.
-     - The ports cannot show the group a record went to. A record steered to
-       a group without room would be dropped and fail the loss checks of
-       hit_loss_12.
-     - No test checks that the group with the most free space is chosen. The
-       unit test ingress checks only that records go to groups with free
-       entries, and listpath_group_empty steers with the testbench's own
-       rule. A check needs an assertion in ``tgr_ingress`` or a unit check
-       that compares the steered group with the free counts of the previous
-       cycle, because the ranking is registered.
+     - steer_most_free (known to fail), group_empty
+     - The assertion ``a_steer_most_free`` in ``dv/tb/tb_checks.sv`` runs
+       with ``+steer_check``. It reads the pushes into the four group streams
+       and the free space of each group (its free count less the records
+       queued in its stream) through ``dv/tb/tb_paths.svh``. In a cycle
+       where some groups get a record and others do not, no group left out
+       may have more than 8 entries more than a chosen group, in at least
+       one of the last 3 cycles. steer_most_free runs group_empty with the
+       assertion, so that one group holds a few entries while the others
+       hold thousands.
+     - ``microarchitecture.rst`` says only that the ingress subtracts queued
+       records from the registered free counts when it steers. It gives
+       neither the cycle of the counts behind a choice, nor the resolution of
+       the comparison, nor how the records of one cycle are spread over the
+       groups, so the rule cannot be checked exactly, and the assertion
+       allows the last 3 cycles and 8 entries. The design fails it (see
+       Known limits), so it is off in every other test. The netlist build
+       leaves it out.
    * - Alloc runs four groups of 4,096 entries, each with its own free list
      - buffer_full, hit_loss_12, hit_loss_20
      - buffer_full runs every group out of entries at 40 hits per crossing
@@ -464,15 +479,18 @@ would need.
        same crossing 1 to 4 cycles later (M2), and listpath_close_cycle
        pushes records in the cycle of their close.
    * - Link RAM protected by SECDED
-     - single_error, link_error, flist_error, flist_phantom
+     - single_error, link_error, link_error_data, flist_error, flist_phantom
      - single_error flips one data bit under a stored crossing and expects
        all 24 hits, the corrected flag and CORRECTED 1 or 2. link_error flips
        two bits and expects one truncated event and UNCORRECTABLE above 0.
+       link_error_data flips two pointer bits and expects exact counts (see
+       the walk rows).
        flist_phantom expects CORRECTED and UNCORRECTABLE of exactly 4 for the
        free-list words used.
-     - Every double error injected at the top level is in check bits 0 and
-       1, so the pointer stays intact. A pair of flipped data bits, which
-       would give a wrong pointer, is not run at the top level.
+     - link_error_data flips pointer bits 0 and 1 (code positions 3 and 5),
+       once in a sublist word, which then points at its own entry, and once
+       in a free-list word, which then points at an entry already handed
+       out. Other bit pairs are not run.
    * - Expire decides each crossing once its window closes and splices an
        untriggered crossing back to the free lists
      - close_edge, latency_change, hit_loss_12, buffer_full
@@ -560,11 +578,19 @@ would need.
        is flagged.
      - One bit position (bit 5) of one word is flipped.
    * - Walk marks the event truncated on an uncorrectable link error
-     - link_error
-     - Two bits flipped in the first link word of every group under a stored
-       crossing. Exactly one truncated event, with no hit that was not
-       stored, and UNCORRECTABLE counts.
-     - As in the SECDED row, the pointer of the bad word stays intact.
+     - link_error, link_error_data
+     - link_error flips two check bits in the first link word of every group
+       under a stored crossing and expects exactly one truncated event, with
+       no hit that was not stored, and UNCORRECTABLE above 0.
+       link_error_data flips two pointer bits in link word 1 of every group
+       under a crossing of 40 records. The walk must end each chain at entry
+       1, so the event is truncated and carries 8 hits, all stored, with
+       UNCORRECTABLE 4, LEAKED 32 and TRUNCATED 1, and hits and LEAKED add
+       up to 40.
+     - The ports cannot show which stored records form the readable part, so
+       only their number is checked. The test relies on every group taking
+       at least three of the 40 records, and checks before the fault that
+       word 1 of every group points at entry 2.
    * - Event builder puts the concurrent walks back in trigger order and
        writes headers and trailers
      - big_event_stall, overlap_stall, every test
@@ -702,17 +728,20 @@ would need.
        12 crossings.
      - The L1ID wrap is not reached (see the ECR row).
    * - One group empty while the others have room
-     - None.
-     - The ports cannot show the fill of a group, and steering keeps the
-       groups even.
-     - Not driven at the top level. listpath_group_empty runs group 0 out of
-       entries and checks that no record goes to it while the others take
-       records, with the testbench steering instead of ``tgr_ingress``. The
-       unit test ingress checks that records go only to groups with free
-       entries. A top-level test
-       could cut the free list of one group only with an uncorrectable link,
-       as flist_error does for all four, and then expect no record lost for
-       entries.
+     - group_empty
+     - Two pointer bits flipped in a free-list word of group 0 cut its free
+       list once the fresh entries are used up, so that group 0 holds only
+       the entries that come back from its crossings, a few hundred, while
+       the others hold thousands. 400 crossings at 40 hits per crossing
+       follow. At most five records may be lost for entries up to the cut
+       and none after it, and a record may be missing from an event only if
+       it was lost at the cut. The cycles in
+       which group 0 reports no free entry are counted through
+       ``dv/tb/tb_paths.svh`` and printed.
+     - The ports cannot show the fill of a group. listpath_group_empty runs
+       group 0 out of entries with the testbench steering instead of
+       ``tgr_ingress``, and the unit test ingress checks that records go only
+       to groups with free entries.
    * - Full buffer during a splice
      - buffer_full
      - Once every group is out of entries, entries come back only through
@@ -722,12 +751,12 @@ would need.
        listpath_full_splice counts splices taken at a free count of 0 or 1
        and fails without one.
    * - Uncorrectable link error ends the walk without a hang
-     - link_error
+     - link_error, link_error_data
      - The watchdog fails the test after 40,000 cycles without event data
-       while events are due. After the truncated event, 200 crossings of
-       periodic triggers must give exact events.
-     - As in the SECDED row, the pointer of the bad word stays intact, so a
-       walk that followed a wrong pointer is not tested.
+       while events are due. In link_error_data the bad word points at its
+       own entry, so a walk that followed it would never end. After the
+       truncated event, periodic triggers must give exact events.
+     - None.
    * - Core reset alone, in mid-traffic, with transfers in the first cycle
        after it
      - core_reset, reset_stalled
@@ -779,6 +808,16 @@ would need.
 
 Known limits
 ------------
+
+The steering assertion ``a_steer_most_free`` fails in steer_most_free, which
+is listed as known. Two kinds of choice fail it. With the groups within about
+20 entries of each other, a group that has just received a splice is often
+left out for several cycles. After the cut of group 0, records go to group 0
+while it holds 10 to 20 free entries and groups 1 and 2 hold about 3,900, and
+they still fail with a slack of 64 entries and any of the last 16 cycles
+(seed 36, first at cycle 5,609). No record is lost for it, because group 0
+still has room. smoke and random pass the assertion on seed 2, with 766 and
+16,176 choices judged.
 
 The link_error test needs the hierarchical path of a link word, set with the
 ``TGR_LINK_WORD`` macro in ``dv/tb/tb_paths.svh``. While the macro names its

@@ -2192,7 +2192,6 @@ module tb_top;
     longint late_hits;
     longint lost_at_cut;
     longint late_at_cut;
-    longint missing_at_cut;
     park_free_list(20);
 `ifdef TGR_LINK_PATH_PLACEHOLDER
     check(0, "link word path not set, the fault cannot be injected");
@@ -2207,7 +2206,6 @@ module tb_top;
     u_fast_cmd.period = 15;
     read_counter(REG_LOST_HITS, lost_at_cut);
     read_counter(REG_LATE_HITS, late_at_cut);
-    missing_at_cut = scoreboard_h.model.tally.missing;
     info($sformatf("at the cut: %0d records lost for entries", lost_at_cut - late_at_cut));
 
     // Records queued for group 0 when its count fell may be dropped
@@ -2227,9 +2225,9 @@ module tb_top;
     read_counter(REG_LOST_HITS, lost_hits);
     read_counter(REG_LATE_HITS, late_hits);
     info($sformatf(
-         "after the cut: %0d records lost for entries, %0d missing, group %0d at zero free entries in %0d cycles",
+         "after the cut: %0d records lost for entries, %0d missing in all, group %0d at zero free entries in %0d cycles",
          (lost_hits - late_hits) - (lost_at_cut - late_at_cut),
-         scoreboard_h.model.tally.missing - missing_at_cut,
+         scoreboard_h.model.tally.missing,
          CUT_GROUP,
          cut_group_empty_cycles
          ));
@@ -2237,9 +2235,11 @@ module tb_top;
           "%0d records lost for entries while three groups had room",
           (lost_hits - late_hits) - (lost_at_cut - late_at_cut)
           ));
-    check(scoreboard_h.model.tally.missing == missing_at_cut, $sformatf(
-          "%0d records missing from events after the cut",
-          scoreboard_h.model.tally.missing - missing_at_cut
+    // A record dropped at the cut shows as missing once its event arrives
+    check(scoreboard_h.model.tally.missing <= lost_at_cut - late_at_cut, $sformatf(
+          "%0d records missing from events, %0d lost for entries at the cut",
+          scoreboard_h.model.tally.missing,
+          lost_at_cut - late_at_cut
           ));
     check(scoreboard_h.truncated_events == 0, $sformatf(
           "%0d events truncated by the free-list cut", scoreboard_h.truncated_events));

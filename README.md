@@ -90,6 +90,7 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 | Records lost at 20 hits per crossing, 200,000 crossings | under 0.1 %, every loss counted | 0 of 3,997,945 | `make test` (`hit_loss_20`) |
 | Blocks carrying event data while event data waits, one trigger per 20 crossings, LATENCY 100, no service frames | at least 95 %, no trigger skipped | 99.75 % over 5,293 blocks, none skipped | `make test` (`lane_efficiency`) |
 | Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.94 %, 96.94 % and 96.92 % over 84,211, 84,701 and 86,997 blocks, none skipped or lost, at most 17 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
+| Records taken with all eight ports offering in every cycle, LATENCY 16, 200 crossings | at least 44 per crossing, no port waiting more than 4 cycles | 44.1 per crossing (8,816 records), longest wait 3 cycles, on four seeds | `make test` (`ingress_rate`, `ingress_fair`) |
 | Header latency on an idle instance, LATENCY 16, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst | `make test` (`latency_target`) |
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles | `make test` (`listpath_appends`) |
@@ -117,4 +118,5 @@ The synthesis figures are taken before placement, without wire loads, and
 | Formal proofs are bounded | Conservation is proved to 12 cycles and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive, so they are proved to 32 and 44 cycles. The trailer bound is also not derived for a full walk message queue. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
+| Steering does not follow the group with the most free space | The assertion `a_steer_most_free` of `dv/tb/tb_checks.sv` fails in `steer_most_free`: with one group cut to about 20 free entries and the others at about 3,900, records still go to the cut group. No record is lost for it. The test is listed as known. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
