@@ -738,10 +738,12 @@ would need.
        it was lost at the cut. The cycles in
        which group 0 reports no free entry are counted through
        ``dv/tb/tb_paths.svh`` and printed.
-     - The ports cannot show the fill of a group. listpath_group_empty runs
-       group 0 out of entries with the testbench steering instead of
-       ``tgr_ingress``, and the unit test ingress checks that records go only
-       to groups with free entries.
+     - Group 0 reported no free entry in only 0 to 21 cycles of a run (seeds
+       1 to 3 and 33), so a record offered while a group is completely empty
+       is rare. The ports cannot show the fill of a group.
+       listpath_group_empty runs group 0 out of entries with the testbench
+       steering instead of ``tgr_ingress``, and the unit test ingress checks
+       that records go only to groups with free entries.
    * - Full buffer during a splice
      - buffer_full
      - Once every group is out of entries, entries come back only through
@@ -816,8 +818,9 @@ left out for several cycles. After the cut of group 0, records go to group 0
 while it holds 10 to 20 free entries and groups 1 and 2 hold about 3,900, and
 they still fail with a slack of 64 entries and any of the last 16 cycles
 (seed 36, first at cycle 5,609). No record is lost for it, because group 0
-still has room. smoke and random pass the assertion on seed 2, with 766 and
-16,176 choices judged.
+still has room. With ``+steer_check``, buffer_full (seed 27) fails 163
+choices, taken while every group held at most 110 free entries, and smoke and
+random pass on seed 2 with 766 and 16,176 choices judged.
 
 The link_error test needs the hierarchical path of a link word, set with the
 ``TGR_LINK_WORD`` macro in ``dv/tb/tb_paths.svh``. While the macro names its

@@ -186,7 +186,7 @@ module tb_checks
   end
 
   final begin
-    $display("cover: steering choices judged %0d, %0d against the ranking of the previous cycle, %0d failed",
+    $display("cover: steering choices judged %0d, %0d not fitting the previous cycle, %0d failed",
              steer_choices, steer_binding, steer_failures);
   end
 
