@@ -843,9 +843,14 @@ count is the number of times STATUS.FLIST_ERR was read set after being read
 clear. The BCR repair count is taken when SCRUBBED reads 2 after an upset
 injected in the cycle of a BCR strobe.
 
-The single_error, flist_error, flist_phantom and scrub tests write into the
-design through the hierarchical paths of ``dv/tb/tb_paths.svh``
-(``TGR_LINK_WORD`` and ``TGR_LATENCY_COPY0``). The upset of scrub is a value
+The single_error, link_error_data, group_empty, flist_error, flist_phantom
+and scrub tests write into the design through the hierarchical paths of
+``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD`` and ``TGR_LATENCY_COPY0``).
+link_error_data and group_empty also read link words through
+``TGR_LINK_WORD`` to confirm, before the fault, that the word points at the
+next entry. The steering assertion and the free-count count of group_empty
+read ``TGR_FREE_COUNT``, ``TGR_STEER_PUSH`` and ``TGR_STREAM_RECORDS``. The
+netlist build has none of these, so it leaves both out. The upset of scrub is a value
 written into the copy for one cycle, not a ``force``, so that exactly one
 repair is expected.
 
