@@ -10,7 +10,9 @@ selects a mutant.
 The mutants are kept in ``dv/mutants/mutants.tsv``. The table is drawn once
 by ``dv/mutants/draw.py`` and committed before any run. A row is removed only
 if its mutant does not build or its line no longer exists, and a later draw
-only adds rows for units that have none yet.
+only adds rows for units that have none yet. A row whose line is gone is
+replaced with ``draw.py --append --replace <id>``, which draws one new line of
+the same unit and kind under the next free id.
 
 Drawing the table
 -----------------
@@ -131,8 +133,11 @@ Results
 
 The table was run against the RTL as committed with this page. The line
 numbers of seven rows (alloc, bucket and csr) were moved to follow their
-statements after edits above them, and those rows were run again. Every row
-was killed except ``m19``, which was proved equivalent.
+statements after edits above them, and those rows were run again. The line
+of ``m03`` (the free-count update of ``tgr_alloc_group``) was rewritten when
+the free-list sums were moved ahead of the link check, so ``m03`` left the
+table and ``m31`` was drawn in its place. Every row was killed except
+``m19``, which was proved equivalent.
 
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived

@@ -820,7 +820,11 @@ they still fail with a slack of 64 entries and any of the last 16 cycles
 (seed 36, first at cycle 5,609). No record is lost for it, because group 0
 still has room. With ``+steer_check``, buffer_full (seed 27) fails 163
 choices, taken while every group held at most 110 free entries, and smoke and
-random pass on seed 2 with 766 and 16,176 choices judged.
+random pass on seed 2 with 766 and 16,176 choices judged. The check does
+not yet model two rules of ``tgr_ingress``: the records granted in one cycle
+go to distinct groups, and a group whose stream FIFO is full is skipped
+(``doc/microarchitecture.rst``). Until it does, a failure of the check does
+not show a wrong choice.
 
 The link_error test needs the hierarchical path of a link word, set with the
 ``TGR_LINK_WORD`` macro in ``dv/tb/tb_paths.svh``. While the macro names its

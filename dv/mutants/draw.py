@@ -398,6 +398,9 @@ def main():
     parser.add_argument("--units", default="", help="space-separated units (default: all)")
     parser.add_argument("--out", default=TABLE)
     parser.add_argument("--append", action="store_true")
+    parser.add_argument("--replace", default="",
+                        help="id of a row whose line is gone: drop it and draw one line of its "
+                             "unit and kind in its place")
     args = parser.parse_args()
 
     # Read the existing table
@@ -409,6 +412,17 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#")][1:]
     drawn = {row[1] for row in existing}
+
+    # Drop a row whose line is gone and draw its unit and kind again
+    kinds = ("control", "datapath")
+    if args.replace:
+        gone = [row for row in existing if row[0] == args.replace]
+        if not gone:
+            sys.exit(f"draw: no row {args.replace}")
+        existing = [row for row in existing if row[0] != args.replace]
+        args.units, kinds, args.count = gone[0][1], (gone[0][4],), 1
+        drawn.discard(gone[0][1])
+        taken = {(row[2], row[3]) for row in existing}
 
     # Collect candidates per unit and kind
     files = sorted(path for path in glob.glob(os.path.join(ROOT, "rtl", "tgr_*.sv"))
@@ -433,8 +447,12 @@ def main():
 
     # Draw each unit's share of both kinds
     picks = []
-    for index, kind in enumerate(("control", "datapath")):
+    for index, kind in enumerate(kinds):
         count = args.count // 2 + (args.count % 2 if index == 0 else 0)
+        if args.replace:
+            count = 1
+            pool[kind] = {unit: [key for key in keys if tuple(key.split(":")) not in taken]
+                          for unit, keys in pool[kind].items()}
         sizes = {unit: len(entries) for unit, entries in pool[kind].items()}
         for unit, share in sorted(shares(sizes, count).items()):
             picks += shuf(pool[kind][unit], share, args.seed)
@@ -446,7 +464,7 @@ def main():
     for key in order:
         unit, kind, text = texts[key]
         relpath, number = key.split(":")
-        row_number = len(rows)
+        row_number = max(int(row[0][1:]) for row in rows) if rows else 0
         operator, new = mutate(text, row_number)
         rows.append([f"m{row_number + 1:02d}", unit, relpath, number, kind, operator,
                      text.strip(), new.strip(), default_test(unit, relpath), ""])
