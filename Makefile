@@ -9,7 +9,7 @@ BUILD := build
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 SLANG := slang --top $(TOP)
 
-.PHONY: lint elab test model synth pnr coverage formal mutants clean
+.PHONY: lint elab test regress model synth pnr coverage formal mutants clean
 
 # Lint both shipped builds
 lint:
@@ -36,6 +36,13 @@ elab:
 
 test:
 	python3 dv/run_tests.py
+
+# Run the mixed random test on seeds 1 to SEEDS
+SEEDS ?= 10
+REGRESS_JOBS ?= 3
+
+regress:
+	python3 dv/run_tests.py -j $(REGRESS_JOBS) --seeds $(SEEDS) mixed
 
 model:
 	@test -f dv/model/run.sh || { echo "model: dv/model/run.sh is missing"; exit 1; }

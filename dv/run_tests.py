@@ -112,15 +112,36 @@ def run(test, directory):
     return reason, time.time() - start
 
 
+def seed_sweep(tests, names, count):
+    # Copy one test over seeds 1..N; seeds listed as known for it stay known
+    if len(names) != 1:
+        sys.exit("--seeds needs exactly one test name")
+    base = [test for test in tests if test["name"] == names[0]]
+    if not base:
+        sys.exit(f"unknown test: {names[0]}")
+    base = base[0]
+    selector = [arg for arg in base["plusargs"] if arg.startswith("+test=")]
+    known = {test["seed"] for test in tests
+             if test["known"] and test["top"] == base["top"]
+             and [arg for arg in test["plusargs"] if arg.startswith("+test=")] == selector}
+    say(f"sweep: {base['name']} on seeds 1 to {count}")
+    return [dict(base, name=f"{base['name']}_sweep_seed{seed}", seed=seed, known=seed in known)
+            for seed in range(1, count + 1)]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="*", help="tests to run (default: all)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--seeds", type=int, metavar="N",
+                        help="run the one named test on seeds 1 to N")
     args = parser.parse_args()
 
     tests = parse_list(args.list)
-    if args.names:
+    if args.seeds:
+        tests = seed_sweep(tests, args.names, args.seeds)
+    elif args.names:
         unknown = set(args.names) - {test["name"] for test in tests}
         if unknown:
             sys.exit(f"unknown tests: {' '.join(sorted(unknown))}")

@@ -36,6 +36,8 @@ package tb_model_pkg;
     logic [15:0] addr;
     logic [31:0] value;
     bit value_known;
+    bit may_lose;
+    longint unsigned clears_at;
   } readback_t;
 
   // Tallies since the last counter clear
@@ -49,6 +51,9 @@ package tb_model_pkg;
     longint unsigned missing;
     longint unsigned dropped_events;
     longint unsigned dropped_skips;
+    longint unsigned corrected_events;
+    longint unsigned single_flips;
+    longint unsigned double_flips;
   } tally_t;
 
   // Cover points seen by the model
@@ -70,6 +75,7 @@ package tb_model_pkg;
     longint unsigned close_bcr_pairs;
     longint unsigned ecr_next_to_trig;
     longint unsigned readbacks_refused;
+    longint unsigned bcr_in_old_schedule;
   } points_t;
 
   class tb_model;
@@ -91,8 +97,7 @@ package tb_model_pkg;
     longint close_ptr;
     int act_latency;
     int act_window;
-    int close_latency;
-    int close_window;
+    int old_age;
     int old_left;
     logic [L1ID_W-1:0] l1id;
     bit l1id_known;
@@ -121,6 +126,17 @@ package tb_model_pkg;
     longint unsigned stored_total;
     longint unsigned late_total;
 
+    // Link words flipped through the backdoor since the last core reset
+    int single_flips;
+    int double_flips;
+
+    // Late records whose count may land after the last counter clear
+    longint unsigned late_slack;
+    longint unsigned clears;
+
+    // Monitor frames may still be queued after monitoring was turned off
+    bit monitor_lingering;
+
     function new();
       apb_reset();
       core_reset();
@@ -136,7 +152,10 @@ package tb_model_pkg;
       prog_cal_tag = 0;
       prog_lane_ctrl = 0;
       prog_mon_period = 1024;
-      tally = '{default: 0};
+      clear_counters();
+
+      // The specification does not say whether the queue survives this reset
+      foreach (readbacks[i]) readbacks[i].may_lose = 1;
     endfunction
 
     // Core reset
@@ -149,10 +168,14 @@ package tb_model_pkg;
       close_ptr = seq + 1;
       act_latency = prog_latency;
       act_window = prog_window;
-      close_latency = act_latency;
-      close_window = act_window;
+      old_age = act_latency + act_window - 1;
       old_left = 0;
       cal_armed = 0;
+      single_flips = 0;
+      double_flips = 0;
+
+      // The lane loses a frame it had already taken
+      if (readbacks.size() > 0) readbacks[0].may_lose = 1;
       store.delete();
       foreach (pending[i]) begin
         tally.dropped_events++;
@@ -164,6 +187,30 @@ package tb_model_pkg;
 
     function void clear_counters();
       tally = '{default: 0};
+      tally.single_flips = single_flips;
+      tally.double_flips = double_flips;
+      clears++;
+    endfunction
+
+    // Note a link word flipped through the backdoor
+    function void link_flip(int bits);
+      if (bits == 1) begin
+        single_flips++;
+        tally.single_flips++;
+      end else begin
+        double_flips++;
+        tally.double_flips++;
+      end
+    endfunction
+
+    // Readback frames that must still arrive
+    function int readbacks_due();
+      int count;
+      count = 0;
+      foreach (readbacks[i]) begin
+        if (!readbacks[i].may_lose) count++;
+      end
+      return count;
     endfunction
 
     // Find the BCID of a tracked crossing
@@ -340,6 +387,7 @@ package tb_model_pkg;
       int close_age;
       int new_latency;
       int new_window;
+      int before_age;
       bit was_armed;
       seq++;
 
@@ -351,10 +399,14 @@ package tb_model_pkg;
         bcid_known = 1;
         new_latency = prog_latency;
         new_window = prog_window;
-        if (synced && (new_latency != act_latency || new_window != act_window)) begin
-          close_latency = act_latency;
-          close_window = act_window;
-          old_left = act_window - 1;
+
+        // Keep the smaller close age of the values before this BCR and of a
+        // running old schedule, for the longer of the two spans
+        if (synced) begin
+          before_age = act_latency + act_window - 1;
+          if (old_left > 0 && old_age != before_age) points.bcr_in_old_schedule++;
+          if (old_left == 0 || before_age < old_age) old_age = before_age;
+          if (act_window - 1 > old_left) old_left = act_window - 1;
         end
         act_latency = new_latency;
         act_window  = new_window;
@@ -403,8 +455,8 @@ package tb_model_pkg;
       // Close old crossings
       if (synced) begin
         if (old_left > 0) begin
-          close_age = close_latency + close_window - 1;
-          points.old_schedule++;
+          close_age = old_age;
+          if (close_age != act_latency + act_window - 1) points.old_schedule++;
           old_left--;
         end else begin
           close_age = act_latency + act_window - 1;
@@ -435,7 +487,7 @@ package tb_model_pkg;
           value = {29'd0, 1'b0, 1'b0, synced};
           mask  = 32'hFFFF_FFF8;
           if (cycle - sync_change_cycle > 8) mask[0] = 1'b1;
-          if (!allow_truncation) mask[1] = 1'b1;
+          if (!allow_truncation && tally.double_flips == 0) mask[1] = 1'b1;
         end
         REG_LATENCY: value = prog_latency;
         REG_WINDOW: value = prog_window;
@@ -480,7 +532,7 @@ package tb_model_pkg;
           ok &= data[31:12] == 0 && readable(data);
 
           // A full queue can only be told apart from the lane side
-          either = ok && (readbacks.size() >= 4 || prog_lane_ctrl[1]);
+          either = ok && (readbacks.size() >= 4 || prog_lane_ctrl[1] || monitor_lingering);
         end
         default: ok = 0;
       endcase
@@ -500,6 +552,8 @@ package tb_model_pkg;
         REG_READBACK: begin
           frame.addr = data[15:0];
           frame.value_known = read_value(data[11:0], frame.value, mask) && mask == '1;
+          frame.may_lose = 0;
+          frame.clears_at = clears;
           readbacks.push_back(frame);
         end
         default: ;

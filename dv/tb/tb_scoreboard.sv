@@ -34,9 +34,29 @@ package tb_scoreboard_pkg;
     longint unsigned corrected_events;
     longint unsigned truncated_events;
 
+    // Monitor frame state since the last counter clear
+    longint unsigned seen_clears;
+    int stale_frames;
+    logic [31:0] monitor_last[logic [15:0]];
+    longint unsigned bounded_frames;
+    longint unsigned missing_total;
+
     function new(tb_model model);
       this.model = model;
       header_latency_worst = 0;
+    endfunction
+
+    // Looser outcomes while flipped link words may be read
+    function bit loss_allowed();
+      return allow_entry_loss || model.double_flips > 0;
+    endfunction
+
+    function bit truncation_allowed();
+      return allow_truncation || model.double_flips > 0;
+    endfunction
+
+    function bit corrected_allowed();
+      return allow_corrected || model.single_flips > 0;
     endfunction
 
     function bit same_trigger(tb_trigger trig, tb_lane_event event_seen);
@@ -78,7 +98,7 @@ package tb_scoreboard_pkg;
       end
       missing = 0;
       foreach (expected[k]) begin
-        if (expected[k] > 0 && missing < 4 && !allow_entry_loss && !event_seen.truncated) begin
+        if (expected[k] > 0 && missing < 4 && !loss_allowed() && !event_seen.truncated) begin
           info($sformatf("missing hit in event L1ID %0d: %s", event_seen.l1id, key_text(k)));
         end
         missing += expected[k];
@@ -86,9 +106,10 @@ package tb_scoreboard_pkg;
       check(extra == 0, $sformatf("event L1ID %0d has %0d unexpected hits", event_seen.l1id, extra
             ));
       if (event_seen.truncated) begin
-        check(allow_truncation, $sformatf("event L1ID %0d truncated", event_seen.l1id));
-      end else if (allow_entry_loss) begin
+        check(truncation_allowed(), $sformatf("event L1ID %0d truncated", event_seen.l1id));
+      end else if (loss_allowed()) begin
         model.tally.missing += missing;
+        missing_total += missing;
       end else begin
         check(missing == 0, $sformatf(
               "event L1ID %0d misses %0d of its hits", event_seen.l1id, missing));
@@ -160,7 +181,7 @@ package tb_scoreboard_pkg;
             "trigger %0d header lost count %0d, expected %0d", trig.index, event_seen.lost, lost));
       check(event_seen.trailer_tag == event_seen.tag, $sformatf(
             "trigger %0d trailer tag %0d", trig.index, event_seen.trailer_tag));
-      check(event_seen.corrected == 0 || allow_corrected, $sformatf(
+      check(event_seen.corrected == 0 || corrected_allowed(), $sformatf(
             "trigger %0d trailer shows a corrected error", trig.index));
 
       // Served or skipped
@@ -199,6 +220,7 @@ package tb_scoreboard_pkg;
         hits_received += event_seen.hits.size();
       end
       if (event_seen.truncated) model.tally.truncated++;
+      if (event_seen.corrected) model.tally.corrected_events++;
       model.tally.events++;
       if (event_seen.truncated) truncated_events++;
       if (event_seen.corrected) corrected_events++;
@@ -224,12 +246,24 @@ package tb_scoreboard_pkg;
           check(0, $sformatf("readback frame of 0x%03h with none queued", addr));
           return;
         end
+
+        // Pass over frames that a reset may have lost
+        for (int i = 0; i < model.readbacks.size(); i++) begin
+          if (model.readbacks[i].addr == addr &&
+              (!model.readbacks[i].value_known || model.readbacks[i].value == value)) begin
+            repeat (i) void'(model.readbacks.pop_front());
+            break;
+          end
+          if (!model.readbacks[i].may_lose) break;
+        end
         frame = model.readbacks.pop_front();
         check(frame.addr == addr, $sformatf(
               "readback frame address 0x%03h, expected 0x%03h", addr, frame.addr));
         if (frame.value_known) begin
           check(frame.value == value, $sformatf(
                 "readback of 0x%03h value 0x%08h, expected 0x%08h", addr, value, frame.value));
+        end else if (frame.clears_at == model.clears) begin
+          check_bound("readback", addr, value);
         end
       end else if (kind == SVC_MONITOR) begin
         monitor_frames++;
@@ -237,9 +271,71 @@ package tb_scoreboard_pkg;
         check(monitor_allowed, "monitor frame while monitoring is off");
         check(addr >= REG_LOST_HITS && addr <= REG_SCRUBBED && addr[1:0] == 0, $sformatf(
               "monitor frame of address 0x%03h", addr));
+
+        // Frames queued before a clear may still carry the old counts
+        if (seen_clears != model.clears) begin
+          seen_clears = model.clears;
+          stale_frames = 5;
+          monitor_last.delete();
+        end
+        if (stale_frames > 0) begin
+          stale_frames--;
+        end else begin
+          if (monitor_last.exists(addr)) begin
+            check(value >= monitor_last[addr], $sformatf(
+                  "monitor frame of 0x%03h went down from %0d to %0d", addr, monitor_last[addr],
+                  value));
+          end
+          monitor_last[addr] = value;
+          check_bound("monitor", addr, value);
+        end
       end else begin
         check(0, $sformatf("service frame of kind %0d", kind));
       end
+    endfunction
+
+    // Largest value a counter can hold now, given the model's tallies
+    function bit counter_high(logic [15:0] addr, output longint high);
+      longint in_flight;
+      longint may_skip;
+      longint may_lose;
+      tally_t tally;
+      tally = model.tally;
+      in_flight = model.pending.size();
+      may_skip = 0;
+      may_lose = 0;
+      foreach (model.pending[i]) begin
+        if (model.pending[i].verdict != MUST_SERVE) may_skip++;
+        if (model.pending[i].may_lose) may_lose++;
+      end
+      high = 0;
+      case (12'(addr))
+        REG_LOST_HITS: begin
+          high = tally.late_hits + model.late_slack;
+          if (allow_entry_loss || tally.double_flips > 0) high = tally.records_taken + model.late_slack;
+        end
+        REG_LATE_HITS: high = tally.late_hits + model.late_slack;
+        REG_TRIG_LOST: high = tally.trig_lost + may_lose + tally.dropped_skips;
+        REG_SKIPPED: high = tally.skipped + may_skip + tally.dropped_skips;
+        REG_EVENTS: high = tally.events + in_flight + tally.dropped_events;
+        REG_CORRECTED: if (allow_corrected || tally.single_flips > 0) return 0;
+        REG_UNCORRECTABLE, REG_LEAKED: if (allow_truncation || tally.double_flips > 0) return 0;
+        REG_TRUNCATED: begin
+          if (allow_truncation || tally.double_flips > 0) begin
+            high = tally.truncated + in_flight + tally.dropped_events;
+          end
+        end
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    function void check_bound(string source, logic [15:0] addr, logic [31:0] value);
+      longint high;
+      if (!counter_high(addr, high)) return;
+      bounded_frames++;
+      check(longint'(value) <= high, $sformatf(
+            "%s of 0x%03h holds %0d, at most %0d expected", source, addr, value, high));
     endfunction
 
     // Account for triggers still waiting at the end
@@ -258,8 +354,8 @@ package tb_scoreboard_pkg;
                 ));
         end
       end
-      check(model.readbacks.size() == 0, $sformatf(
-            "%0d readback frames never arrived", model.readbacks.size()));
+      check(model.readbacks_due() == 0, $sformatf(
+            "%0d readback frames never arrived", model.readbacks_due()));
     endfunction
 
   endclass

@@ -237,6 +237,21 @@ module tb_top;
     return longint'(late_history[at%HISTORY]);
   endfunction
 
+  // Late records whose count may land after the model zeroed its tallies
+  bit counters_zeroed = 0;
+
+  always @(posedge clk) begin
+    counters_zeroed = !presetn || (psel && penable && pready && pwrite && !pslverr &&
+                                   paddr == REG_COUNTER_CLEAR && pwdata == 32'd1);
+  end
+
+  always @(negedge clk) begin
+    if (counters_zeroed && scoreboard_h != null) begin
+      scoreboard_h.model.late_slack = scoreboard_h.model.late_total -
+          late_at(longint'(cycle) - COUNTER_LAG - 4);
+    end
+  end
+
   // Count clears taken while late records arrive
   always @(posedge clk) begin
     if (presetn && psel && penable && pready && pwrite && !pslverr &&
@@ -310,7 +325,7 @@ module tb_top;
     u_matrix.enable = 0;
     while (u_fast_cmd.directed.size() > 0) @(posedge clk);
     waited = 0;
-    while ((outstanding() > 0 || u_matrix.backlog() > 0 || scoreboard_h.model.readbacks.size() > 0)
+    while ((outstanding() > 0 || u_matrix.backlog() > 0 || scoreboard_h.model.readbacks_due() > 0)
            && waited < 3000) begin
       u_fast_cmd.wait_strobes(1);
       waited++;
@@ -320,14 +335,28 @@ module tb_top;
   endtask
 
   // Pulse the core reset so that a strobe falls in the first cycle after it
-  task automatic core_reset_pulse(int crossings_low);
+  // With feed set, that strobe carries an ECR and a record waits on its port.
+  task automatic core_reset_pulse(int crossings_low, bit feed = 0);
+    rec_t rec;
     u_fast_cmd.wait_strobes(1);
     @(negedge clk);
     rst_n = 0;
-    repeat (CROSSING_CYCLES * crossings_low - 1) @(negedge clk);
+    if (feed) begin
+      rec.addr = ADDR_W'(urange(0, REGIONS - 1));
+      rec.hitmap = PIXELS'(urange(1, 255));
+      rec.tot = $urandom;
+      rec.stamp = BCID_W'($urandom);
+      u_matrix.directed[int'(rec.addr)/REGIONS_PER_PORT].push_back(rec);
+      repeat (CROSSING_CYCLES * crossings_low - 2) @(negedge clk);
+      void'(u_fast_cmd.push(FC_ECR));
+      @(negedge clk);
+    end else begin
+      repeat (CROSSING_CYCLES * crossings_low - 1) @(negedge clk);
+    end
     rst_n = 1;
     @(posedge clk);
     check(fc_strobe, "no strobe in the first cycle after the core reset");
+    if (feed) check(fc_cmd == FC_ECR, "first strobe after the core reset is not the ECR");
     check(cg_valid != 0, "no record offered in the first cycle after the core reset");
     check((cg_valid & ~cg_ready) == 0, $sformatf(
           "records offered in the first cycle after the core reset not taken (%b %b)",
@@ -357,6 +386,8 @@ module tb_top;
     logic [31:0] truncated;
     logic [31:0] scrubbed;
     logic [31:0] status;
+    longint slack;
+    longint tail_lost;
     tally_t tally;
     apb_read(REG_LOST_HITS, lost_hits);
     apb_read(REG_LATE_HITS, late_hits);
@@ -370,6 +401,12 @@ module tb_top;
     apb_read(REG_SCRUBBED, scrubbed);
     apb_read(REG_STATUS, status);
     tally = scoreboard_h.model.tally;
+
+    // Triggers lost after the last event show no gap in any header
+    tail_lost = 0;
+    foreach (scoreboard_h.model.pending[i]) begin
+      if (scoreboard_h.model.pending[i].may_lose) tail_lost++;
+    end
     info($sformatf(
          "counters: LOST_HITS %0d LATE_HITS %0d TRIG_LOST %0d SKIPPED %0d EVENTS %0d",
          lost_hits,
@@ -395,31 +432,44 @@ module tb_top;
          tally.skipped,
          tally.trig_lost
          ));
-    check_range("LATE_HITS", late_hits, tally.late_hits - counter_slack * 64, tally.late_hits);
-    if (allow_entry_loss) begin
-      check(lost_hits >= late_hits, "LOST_HITS below LATE_HITS");
-      check(tally.missing <= longint'(lost_hits) - longint'(late_hits), $sformatf(
+    slack = longint'(scoreboard_h.model.late_slack);
+    check_range("LATE_HITS", late_hits, tally.late_hits - counter_slack * 64,
+                tally.late_hits + slack);
+    if (allow_entry_loss || tally.double_flips > 0) begin
+      check(longint'(lost_hits) + slack >= longint'(late_hits), "LOST_HITS below LATE_HITS");
+      check(tally.missing <= longint'(lost_hits) - longint'(late_hits) + slack, $sformatf(
             "%0d records missing from events, only %0d counted as lost for entries",
             tally.missing,
             lost_hits - late_hits
             ));
     end else begin
-      check(lost_hits == late_hits, $sformatf(
-            "LOST_HITS %0d differs from LATE_HITS %0d", lost_hits, late_hits));
+      check(longint'(lost_hits) - longint'(late_hits) <= slack &&
+                longint'(late_hits) - longint'(lost_hits) <= slack, $sformatf(
+            "LOST_HITS %0d differs from LATE_HITS %0d by more than %0d", lost_hits, late_hits,
+            slack));
     end
     check_range("EVENTS", events, longint'(tally.events) - counter_slack,
                 tally.events + tally.dropped_events);
     check_range("SKIPPED", skipped, longint'(tally.skipped) - counter_slack,
                 tally.skipped + tally.dropped_skips);
     check_range("TRIG_LOST", trig_lost, longint'(tally.trig_lost) - counter_slack,
-                tally.trig_lost + tally.dropped_skips);
+                tally.trig_lost + tail_lost + tally.dropped_skips);
     check_range("TRUNCATED", truncated, longint'(tally.truncated) - counter_slack,
                 tally.truncated + tally.dropped_events);
-    if (!allow_corrected) check(corrected == 0, "CORRECTED not zero without injected errors");
-    if (!allow_truncation) begin
+    if (!allow_corrected && tally.single_flips == 0) begin
+      check(corrected == 0, "CORRECTED not zero without injected errors");
+    end else begin
+      check(longint'(corrected) >= longint'(tally.corrected_events) - counter_slack, $sformatf(
+            "CORRECTED %0d below the %0d events flagged corrected", corrected,
+            tally.corrected_events));
+    end
+    if (!allow_truncation && tally.double_flips == 0) begin
       check(uncorrectable == 0, "UNCORRECTABLE not zero without injected errors");
       check(leaked == 0, "LEAKED not zero without injected errors");
       check(status[1] == 0, "STATUS.FLIST_ERR set without injected errors");
+    end else begin
+      check(longint'(uncorrectable) >= longint'(tally.truncated) - counter_slack, $sformatf(
+            "UNCORRECTABLE %0d below the %0d truncated events", uncorrectable, tally.truncated));
     end
     check(scrubbed == scrubs_expected, $sformatf(
           "SCRUBBED reads %0d, expected %0d", scrubbed, scrubs_expected));
@@ -2403,6 +2453,7 @@ module tb_top;
     drain_events();
     check_counters();
   endtask
+`include "tb_mixed.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -2443,6 +2494,11 @@ module tb_top;
       "buffer_full": begin
         hits_mean = 40;
         crossings = 1500;
+      end
+      "mixed": begin
+        trig_spacing = 20;
+        stall_percent = 10;
+        crossings = 20000;
       end
       default: ;
     endcase
@@ -2497,6 +2553,7 @@ module tb_top;
       "group_empty": test_group_empty();
       "ingress_rate": test_ingress_rate();
       "ingress_fair": test_ingress_fair();
+      "mixed": test_mixed();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
