@@ -35,7 +35,8 @@ Component           Role
 The model judges each record in the cycle it is taken, with the crossing state
 after every earlier strobe. It resolves stamps through the four tracked epochs,
 closes crossings on the close schedule (including the old-schedule strobes
-after a BCR that changes LATENCY or WINDOW) and decides for each trigger
+after a BCR that changes LATENCY or WINDOW, and a further BCR among them) and
+decides for each trigger
 whether it must be served, must be skipped, or may be skipped for lack of
 capacity. Capacity cannot be predicted from the ports, so the model bounds it.
 A trigger must be served when fewer than 32 earlier possibly served triggers
@@ -220,6 +221,10 @@ ingress_fair       The load of ingress_rate. No port may wait more than 4
                    wait of every port are printed.
 steer_most_free    group_empty with ``+steer_check``, which turns on the
                    steering assertion (see Known limits). Known to fail.
+mixed              Every feature of the tests above drawn at random within one
+                   run of 20,000 crossings, with core and register-file resets
+                   in traffic and link errors written into the link RAM (see
+                   Mixed random test).
 =================  ===========================================================
 
 The hit-loss tests run 20,000 crossings by default. For the full figure of the
@@ -323,7 +328,149 @@ The following checks run in every test:
   is low during register-file reset, and APB transfers finish without wait
   states;
 * every APB response and read value the model can predict matches;
+* every counter value in a monitor frame or a readback frame is no larger than
+  the model's tallies allow when the frame arrives;
 * the counters agree with the model's tallies at the end.
+
+Mixed random test
+-----------------
+
+The ``mixed`` test runs every kind of stimulus of the directed tests together.
+The run is a series of episodes of 1 to 40 crossings. After each episode the
+test ends the long stalls, PRBS periods and monitor periods whose drawn length
+has passed, performs any reset that is due, and draws one action:
+
+=====================  ======  ================================================
+Action                 Weight  What is drawn
+=====================  ======  ================================================
+Hit rate               4 %     Poisson mean of 4 to 20 hits per crossing, drain
+                               delay of 0 to 64 crossings
+Triggers               7 %     mean spacing of 4 to 60 crossings between random
+                               triggers, or a burst of 2 to 40
+Lane                   6 %     back-pressure on 0 to 40 % of the cycles, or a
+                               stall of 20 to 300 crossings
+LATENCY, WINDOW        6 %     new values of one or both, one write in five out
+                               of range
+BCR                    7 %     one BCR, a third of the time followed by one to
+                               three more inside the open window, a quarter of
+                               those 0 to 4 crossings apart
+ECR                    4 %     one ECR
+CAL                    4 %     CAL_DELAY mostly between LATENCY and LATENCY +
+                               WINDOW - 1, random CAL_TAG, a quarter of the
+                               time a second CAL while armed
+Single-bit link error  4 %     one bit of one link word
+Double-bit link error  14 %    two bits of one link word, drawn only between the
+                               two core resets of a pair
+READBACK               5 %     1 to 6 writes, one in five of a write-only or
+                               arbitrary address
+Monitor                2 %     LANE_CTRL.MONITOR on with MON_PERIOD 32 to 300
+                               for 50 to 2,000 crossings, or off
+PRBS                   2 %     LANE_CTRL.PRBS on for 5 to 150 crossings
+COUNTER_CLEAR          0.5 %   one clear
+APB read               10 %    a readable register, one read in twenty at an
+                               arbitrary address
+=====================  ======  ================================================
+
+The remaining episodes draw nothing. Every draw comes from ``$urandom``
+seeded with the test seed, so a seed repeats its run exactly. LATENCY values
+are drawn between 16 and 64 half of the time, between 65 and 200 three times
+in ten and between 201 and 500 otherwise.
+
+Four core resets are planned in two pairs. The first pair starts between 10 %
+and 35 % of the run, the second between 55 % and 80 %, and the two resets of a
+pair are 800 to 1,500 crossings apart. Each core reset lasts 1 to 5 crossings.
+The strobe in the first cycle after it carries an ECR, and a record waits on
+one port, so both must be taken in that cycle. A BCR follows 0 to 100
+crossings later. One register-file reset of 1 to 10 cycles falls between 10 %
+and 90 % of the run, and an APB read of LATENCY starts in the first cycle
+after it and must return 500. PRBS mode is left before a core reset.
+
+Link errors are written through ``TGR_LINK_WORD`` at a falling edge, so that
+no link write of the design races them. A word is flipped at most once between
+two core resets, because three flipped bits could be miscorrected. While the
+groups still hand out fresh entries after a core reset, three flips in four go
+to an entry somewhat below the number of records stored per group, which
+holds the list of an open crossing that a trigger may walk. The other flips go
+to any entry. Double-bit errors are drawn only between the two resets of a
+pair, because a cut free list stays short until the next core reset rebuilds
+the lists.
+
+Besides the checks on every test, the mixed test checks that every counter
+read over APB is no larger than the tallies allow, that monitor values never
+decrease between clears, that STATUS.PRBS follows LANE_CTRL.PRBS within 400
+crossings and that no PRBS block follows once it reads 0. At the end the
+triggers stop, the lane is released, the events drain and the counters are
+compared with the model's tallies since the last COUNTER_CLEAR or
+register-file reset. The test prints what it drew and which error outcomes it
+saw (corrected and truncated events, records missing for entries, STATUS.FLIST_ERR
+and LEAKED read set) in its ``drawn:`` and ``seen:`` lines.
+
+Loose checks of the mixed test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification leaves some outcomes free, and the mixed test checks only
+what it fixes.
+
+From a double-bit link error to the next core reset, which records an event
+loses depends on where the word sits in the lists, which the ports do not
+show. In that interval a truncated event must hold no record outside the
+stored records of its window, and an event that is not truncated may miss
+records. The records missed must add up to no more than LOST_HITS minus
+LATE_HITS, and UNCORRECTABLE must be at least the number of truncated events.
+LEAKED and STATUS.FLIST_ERR are not predicted. When no double-bit error was
+live since the last clear, UNCORRECTABLE and LEAKED must read 0 and
+STATUS.FLIST_ERR must be clear.
+
+A corrected word is not rewritten, so it is counted again on every read by a
+walk or by the free-list prefetch. While a single-bit error is live, the
+corrected flag may be set in any trailer, but the event's hits must still be
+exact. CORRECTED must be at least the number of events flagged corrected since
+the last clear, and 0 when no single-bit error was live since then.
+
+The specification gives no latency between a record or an event at a port and
+its count. After a COUNTER_CLEAR or a register-file reset in traffic, LATE_HITS
+may therefore exceed the tally by the late records taken from 36 cycles before
+the clear, and LOST_HITS may differ from LATE_HITS by as much. EVENTS, SKIPPED,
+TRIG_LOST and TRUNCATED may exceed the tally by what the events received in
+those 36 cycles carry, and together with CORRECTED they may fall short of it
+by the number of triggers pending at the clear plus two. Triggers lost after
+the last event show no gap in any header, so TRIG_LOST may count them. A
+skipped event can be counted well before the lane sends it, so at the end of
+every test the drain waits until the lane has sent no event for 40 crossings
+before the counters are read.
+
+The cycle in which a monitor frame takes its value is not visible at the
+ports, so a counter in a monitor frame or in an APB read is only bounded from
+above, and the five monitor frames after a clear are not checked, because
+they can hold values from before it.
+
+A core reset loses the block the lane had taken, which can be a service frame,
+and the specification does not say whether a register-file reset empties the
+service queue. The frame at the head of the queue at a core reset and every
+frame queued at a register-file reset may therefore be missing. Every other
+readback frame must arrive in order. When an arriving frame equals both such
+a frame and the next frame due, the two cannot be told apart, and the due
+frame may then be missing as well. A READBACK write may be refused while
+monitoring is on and for 192 blocks after it is turned off, because monitor
+frames can fill the queue.
+
+Running the regression
+~~~~~~~~~~~~~~~~~~~~~~
+
+You run the mixed test on seeds 1 to N with ``make regress SEEDS=N``
+(default 10). The target calls ``dv/run_tests.py --seeds N mixed``, which
+builds ``tb_top`` once and runs the ``mixed`` entry of ``dv/tests.list`` with
+each seed, three at a time (``REGRESS_JOBS``). It prints one line per seed and
+ends with ``N passed, N failed``. A seed that the test list marks ``known``
+for the same test is reported as known. The logs are named
+``build/test/logs/mixed_sweep_seedN.log``. To repeat a seed, you run the
+binary with ``+test=mixed +crossings=20000 +verilator+seed+N``.
+
+One seed of 20,000 crossings takes about 33 s. The three seeds of the test
+list (28, 29 and 30) add about 35 s of wall-clock time to ``make test`` when
+they run in parallel.
+
+RESULTS_PLACEHOLDER
 
 Cover points
 ------------

@@ -47,6 +47,10 @@
   longint unsigned mixed_flist_reads = 0;
   longint unsigned mixed_leaked_reads = 0;
 
+  function automatic void note(string what);
+    if (verbose) info(what);
+  endfunction
+
   function automatic int draw_latency();
     int pick;
     pick = int'(urange(0, 9));
@@ -70,6 +74,7 @@
   task automatic mixed_triggers();
     if (urange(0, 2) == 0) begin
       u_fast_cmd.burst_left = int'(urange(2, 40));
+      note($sformatf("burst of %0d triggers", u_fast_cmd.burst_left));
       mixed_count.bursts++;
     end else begin
       trig_spacing = int'(urange(4, 60));
@@ -107,6 +112,7 @@
         apb_write(REG_WINDOW, mixed_window);
       end
     end
+    note($sformatf("LATENCY %0d WINDOW %0d programmed", mixed_latency, mixed_window));
     mixed_count.config_writes++;
   endtask
 
@@ -114,12 +120,14 @@
   task automatic mixed_bcr();
     int extra;
     u_fast_cmd.send(FC_BCR);
+    note("BCR");
     mixed_count.bcrs++;
     extra = urange(0, 2) == 0 ? int'(urange(1, 3)) : 0;
     for (int i = 0; i < extra; i++) begin
       u_fast_cmd.wait_strobes(urange(0, 3) == 0 ? int'(urange(0, 4)) : int'(urange(
                               0, mixed_latency + mixed_window)));
       u_fast_cmd.send(FC_BCR);
+      note("BCR inside the open window");
       mixed_count.bcrs++;
       mixed_count.close_bcrs++;
     end
@@ -134,6 +142,7 @@
     apb_write(REG_CAL_DELAY, delay);
     apb_write(REG_CAL_TAG, urange(0, 31));
     u_fast_cmd.send(FC_CAL);
+    note($sformatf("CAL with CAL_DELAY %0d", delay));
     if (urange(0, 3) == 0) begin
       u_fast_cmd.wait_strobes(urange(0, delay));
       u_fast_cmd.send(FC_CAL);
@@ -262,6 +271,7 @@
     u_lane.prbs_allowed = 1;
     mixed_prbs = 1;
     apb_write(REG_LANE_CTRL, lane_ctrl_value());
+    note("LANE_CTRL.PRBS set");
     wait_prbs_status(1);
     mixed_prbs_until = mixed_done + longint'(urange(5, 150));
     mixed_count.prbs_periods++;
@@ -273,6 +283,7 @@
     mixed_release_stall();
     mixed_prbs = 0;
     if (write_register) apb_write(REG_LANE_CTRL, lane_ctrl_value());
+    note("LANE_CTRL.PRBS cleared");
     wait_prbs_status(0);
     waited = 0;
     while (u_lane.in_prbs && waited < 100) begin
@@ -305,6 +316,13 @@
     apb_write(REG_COUNTER_CLEAR, 1);
     counter_slack = scoreboard_h.model.pending.size() + 2;
     mixed_count.clears++;
+    @(negedge clk);
+    info($sformatf(
+         "COUNTER_CLEAR with %0d triggers pending, %0d late records and %0d events just before it",
+         scoreboard_h.model.pending.size(),
+         scoreboard_h.model.late_slack,
+         scoreboard_h.model.events_slack
+         ));
   endtask
 
   // Reset the core alone, with an ECR and a record waiting for the first cycle after it
@@ -405,11 +423,12 @@
          mixed_leaked_reads
          ));
     info($sformatf(
-         "seen: %0d BCRs inside an old schedule, %0d old-schedule closes, %0d capacity skips, %0d lost triggers",
+         "seen: %0d BCRs inside an old schedule, %0d old-schedule closes, %0d capacity skips, %0d lost triggers, at most %0d triggers on one crossing",
          model_h.points.bcr_in_old_schedule,
          model_h.points.old_schedule,
          model_h.points.capacity_skip,
-         model_h.points.lost
+         model_h.points.lost,
+         model_h.points.most_refs
          ));
     info($sformatf(
          "checked: %0d counter values bounded, %0d readback and %0d monitor frames",

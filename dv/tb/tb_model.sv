@@ -76,6 +76,7 @@ package tb_model_pkg;
     longint unsigned ecr_next_to_trig;
     longint unsigned readbacks_refused;
     longint unsigned bcr_in_old_schedule;
+    longint unsigned most_refs;
   } points_t;
 
   class tb_model;
@@ -111,6 +112,9 @@ package tb_model_pkg;
     // Stored records per crossing
     rec_t store[longint][$];
 
+    // Possibly served triggers covering each crossing
+    int refs[longint];
+
     // Triggers whose event has not been received
     tb_trigger pending[$];
     tb_trigger served_history[$];
@@ -130,8 +134,12 @@ package tb_model_pkg;
     int single_flips;
     int double_flips;
 
-    // Late records whose count may land after the last counter clear
+    // Counts from before the last counter clear that may land after it
     longint unsigned late_slack;
+    longint unsigned events_slack;
+    longint unsigned skipped_slack;
+    longint unsigned truncated_slack;
+    longint unsigned lost_slack;
     longint unsigned clears;
 
     // Monitor frames may still be queued after monitoring was turned off
@@ -177,6 +185,7 @@ package tb_model_pkg;
       // The lane loses a frame it had already taken
       if (readbacks.size() > 0) readbacks[0].may_lose = 1;
       store.delete();
+      refs.delete();
       foreach (pending[i]) begin
         tally.dropped_events++;
         if (pending[i].verdict != MUST_SERVE) tally.dropped_skips++;
@@ -343,7 +352,32 @@ package tb_model_pkg;
       end
       trig.may_lose = trig.verdict != MUST_SERVE && waiting_skips >= SKIP_DEPTH;
       pending.push_back(trig);
-      if (trig.verdict != MUST_SKIP) served_history.push_back(trig);
+      if (trig.verdict != MUST_SKIP) begin
+        served_history.push_back(trig);
+        count_refs(trig);
+      end
+    endfunction
+
+    // Count the triggers that may hold a crossing
+    function void count_refs(tb_trigger trig);
+      for (longint c = trig.first_seq; c <= trig.last_seq; c++) begin
+        if (refs.exists(c)) refs[c]++;
+        else refs[c] = 1;
+        if (refs[c] > points.most_refs) begin
+          points.most_refs = refs[c];
+          if (verbose) begin
+            info($sformatf(
+                 "crossing %0d covered by %0d possibly served triggers, the last one with LATENCY %0d WINDOW %0d",
+                 c, refs[c], act_latency, act_window));
+          end
+        end
+      end
+      while (refs.num() > 0) begin
+        longint first;
+        void'(refs.first(first));
+        if (first >= close_ptr - 2 * LAT_MAX) break;
+        refs.delete(first);
+      end
     endfunction
 
     // Close every crossing below a bound
@@ -555,6 +589,8 @@ package tb_model_pkg;
           frame.may_lose = 0;
           frame.clears_at = clears;
           readbacks.push_back(frame);
+          if (verbose) info($sformatf("READBACK of 0x%03h queued, %0d frames expected", frame.addr,
+                                      readbacks.size()));
         end
         default: ;
       endcase

@@ -41,6 +41,16 @@ package tb_scoreboard_pkg;
     longint unsigned bounded_frames;
     longint unsigned missing_total;
 
+    // Events of the last few hundred cycles
+    typedef struct {
+      longint unsigned cycle;
+      bit skipped;
+      bit truncated;
+      int lost;
+    } recent_t;
+
+    recent_t recent[$];
+
     function new(tb_model model);
       this.model = model;
       header_latency_worst = 0;
@@ -225,6 +235,8 @@ package tb_scoreboard_pkg;
       if (event_seen.truncated) truncated_events++;
       if (event_seen.corrected) corrected_events++;
       if (keep_events) event_log.push_back(event_seen);
+      recent.push_back('{cycle, event_seen.skipped, event_seen.truncated, lost});
+      while (recent[0].cycle + 256 < cycle) void'(recent.pop_front());
 
       // Header latency
       latency = int'(event_seen.header_cycle - trig.strobe_cycle);
@@ -232,9 +244,15 @@ package tb_scoreboard_pkg;
       model.prune();
     endfunction
 
+    function bit same_frame(readback_t frame, logic [15:0] addr, logic [31:0] value);
+      return frame.addr == addr && (!frame.value_known || frame.value == value);
+    endfunction
+
     // Service frames
     function void on_service(logic [7:0] kind, logic [15:0] addr, logic [31:0] value);
       readback_t frame;
+      int found;
+      if (verbose) info($sformatf("service frame kind %0d of 0x%03h value 0x%08h", kind, addr, value));
       if (kind == SVC_READBACK) begin
         readback_frames++;
         if (model.readable(32'(addr))) read_back[addr] = 1;
@@ -248,13 +266,31 @@ package tb_scoreboard_pkg;
         end
 
         // Pass over frames that a reset may have lost
-        for (int i = 0; i < model.readbacks.size(); i++) begin
-          if (model.readbacks[i].addr == addr &&
-              (!model.readbacks[i].value_known || model.readbacks[i].value == value)) begin
-            repeat (i) void'(model.readbacks.pop_front());
+        // Such frames always lead the queue. When the frame could be either a
+        // frame from before the reset or the first one due, the due one is made
+        // optional too, so that either order of events passes.
+        found = -1;
+        foreach (model.readbacks[i]) begin
+          if (same_frame(model.readbacks[i], addr, value)) begin
+            found = i;
             break;
           end
           if (!model.readbacks[i].may_lose) break;
+        end
+        if (found < 0) begin
+          while (model.readbacks.size() > 1 && model.readbacks[0].may_lose) begin
+            void'(model.readbacks.pop_front());
+          end
+        end else begin
+          repeat (found) void'(model.readbacks.pop_front());
+          if (model.readbacks[0].may_lose) begin
+            for (int i = 1; i < model.readbacks.size(); i++) begin
+              if (!model.readbacks[i].may_lose) begin
+                if (same_frame(model.readbacks[i], addr, value)) model.readbacks[i].may_lose = 1;
+                break;
+              end
+            end
+          end
         end
         frame = model.readbacks.pop_front();
         check(frame.addr == addr, $sformatf(
@@ -294,6 +330,22 @@ package tb_scoreboard_pkg;
       end
     endfunction
 
+    // Take as slack the events received since a cycle, when the model zeroes its tallies
+    function void note_zeroing(longint unsigned since);
+      model.events_slack = 0;
+      model.skipped_slack = 0;
+      model.truncated_slack = 0;
+      model.lost_slack = 0;
+      foreach (recent[i]) begin
+        if (recent[i].cycle >= since) begin
+          model.events_slack++;
+          if (recent[i].skipped) model.skipped_slack++;
+          if (recent[i].truncated) model.truncated_slack++;
+          model.lost_slack += recent[i].lost;
+        end
+      end
+    endfunction
+
     // Largest value a counter can hold now, given the model's tallies
     function bit counter_high(logic [15:0] addr, output longint high);
       longint in_flight;
@@ -315,14 +367,14 @@ package tb_scoreboard_pkg;
           if (allow_entry_loss || tally.double_flips > 0) high = tally.records_taken + model.late_slack;
         end
         REG_LATE_HITS: high = tally.late_hits + model.late_slack;
-        REG_TRIG_LOST: high = tally.trig_lost + may_lose + tally.dropped_skips;
-        REG_SKIPPED: high = tally.skipped + may_skip + tally.dropped_skips;
-        REG_EVENTS: high = tally.events + in_flight + tally.dropped_events;
+        REG_TRIG_LOST: high = tally.trig_lost + may_lose + tally.dropped_skips + model.lost_slack;
+        REG_SKIPPED: high = tally.skipped + may_skip + tally.dropped_skips + model.skipped_slack;
+        REG_EVENTS: high = tally.events + in_flight + tally.dropped_events + model.events_slack;
         REG_CORRECTED: if (allow_corrected || tally.single_flips > 0) return 0;
         REG_UNCORRECTABLE, REG_LEAKED: if (allow_truncation || tally.double_flips > 0) return 0;
         REG_TRUNCATED: begin
           if (allow_truncation || tally.double_flips > 0) begin
-            high = tally.truncated + in_flight + tally.dropped_events;
+            high = tally.truncated + in_flight + tally.dropped_events + model.truncated_slack;
           end
         end
         default: return 0;

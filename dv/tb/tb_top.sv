@@ -249,6 +249,7 @@ module tb_top;
     if (counters_zeroed && scoreboard_h != null) begin
       scoreboard_h.model.late_slack = scoreboard_h.model.late_total -
           late_at(longint'(cycle) - COUNTER_LAG - 4);
+      scoreboard_h.note_zeroing(cycle > COUNTER_LAG + 4 ? cycle - COUNTER_LAG - 4 : 0);
     end
   end
 
@@ -318,6 +319,7 @@ module tb_top;
   // Stop triggers and wait until every expected event has arrived
   task automatic drain_events();
     int waited;
+    longint unsigned events_before;
     u_fast_cmd.random_triggers = 0;
     u_fast_cmd.period = 0;
     u_fast_cmd.burst_left = 0;
@@ -330,7 +332,16 @@ module tb_top;
       u_fast_cmd.wait_strobes(1);
       waited++;
     end
-    if (scoreboard_h.model.pending.size() > 0) u_fast_cmd.wait_strobes(40);
+
+    // Wait out the skipped events of triggers that may have been lost
+    // Such an event can still be queued behind others, and the counters count
+    // it before the lane sends it, so wait until the lane falls quiet.
+    while (scoreboard_h.model.pending.size() > 0 && waited < 6000) begin
+      events_before = u_lane.events_seen;
+      u_fast_cmd.wait_strobes(40);
+      waited += 40;
+      if (u_lane.events_seen == events_before) break;
+    end
     info($sformatf("drained after %0d crossings", waited));
   endtask
 
@@ -449,13 +460,13 @@ module tb_top;
             slack));
     end
     check_range("EVENTS", events, longint'(tally.events) - counter_slack,
-                tally.events + tally.dropped_events);
+                tally.events + tally.dropped_events + model_h.events_slack);
     check_range("SKIPPED", skipped, longint'(tally.skipped) - counter_slack,
-                tally.skipped + tally.dropped_skips);
+                tally.skipped + tally.dropped_skips + model_h.skipped_slack);
     check_range("TRIG_LOST", trig_lost, longint'(tally.trig_lost) - counter_slack,
-                tally.trig_lost + tail_lost + tally.dropped_skips);
+                tally.trig_lost + tail_lost + tally.dropped_skips + model_h.lost_slack);
     check_range("TRUNCATED", truncated, longint'(tally.truncated) - counter_slack,
-                tally.truncated + tally.dropped_events);
+                tally.truncated + tally.dropped_events + model_h.truncated_slack);
     if (!allow_corrected && tally.single_flips == 0) begin
       check(corrected == 0, "CORRECTED not zero without injected errors");
     end else begin

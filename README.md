@@ -70,6 +70,7 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds | yes |
 | `make test` | unit, list-path and top-level tests | yes |
+| `make regress SEEDS=N` | the `mixed` random test on seeds 1 to N (default 10), three at a time | no |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, and trigger-order and trailer-time proofs of the trigger path | yes |
