@@ -161,6 +161,10 @@ cal_trigger        16 calibration triggers with random CAL_DELAY in the
                    first, same BCID and window), CAL (ignored) or ECR
                    (calibration event with L1ID 0). Events are compared with
                    the script as well as with the model.
+cal_refs           LATENCY 20, WINDOW 4, a CAL with CAL_DELAY 10 and a TRIG on
+                   each of the four strobes up to the one where the calibration
+                   trigger fires, so that five served triggers cover one
+                   crossing. All five events must be served and exact.
 ecr_l1id           A script of about 400 strobes with TRIG, ECR and NOP,
                    including ECR right after TRIG, two ECRs in a row and TRIG
                    right after ECR. Every header carries the L1ID counted by
@@ -466,11 +470,51 @@ for the same test is reported as known. The logs are named
 ``build/test/logs/mixed_sweep_seedN.log``. To repeat a seed, you run the
 binary with ``+test=mixed +crossings=20000 +verilator+seed+N``.
 
-One seed of 20,000 crossings takes about 33 s. The three seeds of the test
-list (28, 29 and 30) add about 35 s of wall-clock time to ``make test`` when
-they run in parallel.
+One seed of 20,000 crossings takes 25 to 35 s. The mixed entries of the test
+list, three passing seeds (28, 29 and 30) and twelve known ones, take about
+255 s of processor time together and 91 s of wall-clock time three at a time.
+The known seeds stop early on the assertion described below.
 
-RESULTS_PLACEHOLDER
+Results of the mixed test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========  =========  ====================  ===========================
+Seeds       Crossings  Result                Measured by
+==========  =========  ====================  ===========================
+1 to 100    20,000     88 passed, 12 failed  ``make regress SEEDS=100``
+28, 29, 30  20,000     3 passed              ``make test``
+==========  =========  ====================  ===========================
+
+Seeds 52, 54, 61, 68, 73, 74, 80, 85, 88, 94 and 99 stop on the assertion
+``a_close_refs_range`` of ``tgr_expire`` in the strobe where five served
+triggers first cover one crossing (WINDOW 4, TRIG on four strobes in a row and
+a calibration trigger on the last). ``cal_refs`` repeats that stimulus on its
+own and stops the same way. Seed 69 ends with LOST_HITS one below LATE_HITS.
+Every failing seed is listed ``known`` in ``dv/tests.list`` and in the known
+issues of the README.
+
+The 88 passing seeds drew and saw the following, summed from their ``drawn:``
+and ``seen:`` lines. The failing seeds stop before they print them.
+
+============================================  ==========
+Outcome                                       Count
+============================================  ==========
+Single-bit link errors written                3,371
+Double-bit link errors written                1,421
+Events with the corrected flag                112
+Truncated events                              48
+STATUS.FLIST_ERR read set                     51
+LEAKED read above 0                           42
+Records missing for lack of entries           0
+BCRs inside the open window                   3,992
+BCRs inside the old schedule of another BCR   44
+PRBS periods                                  1,614
+Triggers skipped for capacity                 16,207
+Triggers lost                                 14,041
+Readback frames                               11,128
+Monitor frames                                8,909
+Counter values bounded                        12,779
+============================================  ==========
 
 Cover points
 ------------

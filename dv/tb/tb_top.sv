@@ -1644,6 +1644,28 @@ module tb_top;
     check_counters();
   endtask
 
+  // Cover one crossing by a full window of TRIGs and a calibration trigger
+  task automatic test_cal_refs();
+    int latency = 20;
+    int delay = 10;
+    hits_mean = 2;
+    drain = 2;
+    start_up(latency, WIN_MAX);
+    run_crossings(latency + WIN_MAX + 6);
+    apb_write(REG_CAL_DELAY, delay);
+    apb_write(REG_CAL_TAG, 5'd30);
+    info($sformatf("CAL with CAL_DELAY %0d, then TRIG on the %0d strobes up to its firing", delay,
+                   WIN_MAX));
+    u_fast_cmd.send(FC_CAL);
+    u_fast_cmd.wait_strobes(delay - WIN_MAX);
+    u_fast_cmd.burst_left = WIN_MAX;
+    run_crossings(latency + 20);
+    drain_events();
+    check(scoreboard_h.served_events == WIN_MAX + 1, $sformatf(
+          "%0d events served, expected %0d", scoreboard_h.served_events, WIN_MAX + 1));
+    check_counters();
+  endtask
+
   task automatic test_ecr_l1id();
     int l1id;
     int value;
@@ -2555,6 +2577,7 @@ module tb_top;
       "counters_clear": test_counters_clear();
       "monitor": test_monitor();
       "cal_trigger": test_cal_trigger();
+      "cal_refs": test_cal_refs();
       "ecr_l1id": test_ecr_l1id();
       "scrub": test_scrub();
       "flist_error": test_flist_error();
