@@ -439,9 +439,10 @@ TRIG_LOST and TRUNCATED may exceed the tally by what the events received in
 those 36 cycles carry, and together with CORRECTED they may fall short of it
 by the number of triggers pending at the clear plus two. Triggers lost after
 the last event show no gap in any header, so TRIG_LOST may count them. A
-skipped event can be counted well before the lane sends it, so at the end of
-every test the drain waits until the lane has sent no event for 40 crossings
-before the counters are read.
+skipped event can be counted well before the lane sends it, so while triggers
+that may have been lost are still pending at the end of a test, the drain
+waits until the lane has sent no event for 40 crossings before the counters
+are read.
 
 The cycle in which a monitor frame takes its value is not visible at the
 ports, so a counter in a monitor frame or in an APB read is only bounded from
@@ -473,7 +474,7 @@ binary with ``+test=mixed +crossings=20000 +verilator+seed+N``.
 One seed of 20,000 crossings takes 25 to 35 s. The mixed entries of the test
 list, three passing seeds (28, 29 and 30) and twelve known ones, take about
 255 s of processor time together and 91 s of wall-clock time three at a time.
-The known seeds stop early on the assertion described below.
+Eleven of the known seeds stop early on the assertion described below.
 
 Results of the mixed test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -494,26 +495,26 @@ Every failing seed is listed ``known`` in ``dv/tests.list`` and in the known
 issues of the README.
 
 The 88 passing seeds drew and saw the following, summed from their ``drawn:``
-and ``seen:`` lines. The failing seeds stop before they print them.
+and ``seen:`` lines.
 
 ============================================  ==========
 Outcome                                       Count
 ============================================  ==========
-Single-bit link errors written                3,371
-Double-bit link errors written                1,421
-Events with the corrected flag                112
-Truncated events                              48
+Single-bit link errors written                3,333
+Double-bit link errors written                1,408
+Events with the corrected flag                108
+Truncated events                              47
 STATUS.FLIST_ERR read set                     51
-LEAKED read above 0                           42
+LEAKED read above 0                           38
 Records missing for lack of entries           0
-BCRs inside the open window                   3,992
+BCRs inside the open window                   3,958
 BCRs inside the old schedule of another BCR   44
-PRBS periods                                  1,614
-Triggers skipped for capacity                 16,207
-Triggers lost                                 14,041
-Readback frames                               11,128
-Monitor frames                                8,909
-Counter values bounded                        12,779
+PRBS periods                                  1,600
+Triggers skipped for capacity                 15,989
+Triggers lost                                 13,943
+Readback frames                               10,977
+Monitor frames                                8,856
+Counter values bounded                        12,659
 ============================================  ==========
 
 Cover points

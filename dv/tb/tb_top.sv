@@ -342,6 +342,9 @@ module tb_top;
       waited += 40;
       if (u_lane.events_seen == events_before) break;
     end
+
+    // Let the counts of the last records and events land before any read
+    repeat (COUNTER_LAG + 4) @(negedge clk);
     info($sformatf("drained after %0d crossings", waited));
   endtask
 
