@@ -441,8 +441,9 @@ by the number of triggers pending at the clear plus two. Triggers lost after
 the last event show no gap in any header, so TRIG_LOST may count them. A
 skipped event can be counted well before the lane sends it, so while triggers
 that may have been lost are still pending at the end of a test, the drain
-waits until the lane has sent no event for 40 crossings before the counters
-are read.
+waits until the lane has sent no event for 40 crossings. Every drain then
+waits 36 cycles more, so that the counts of the last records taken land
+before the counters are read.
 
 The cycle in which a monitor frame takes its value is not visible at the
 ports, so a counter in a monitor frame or in an APB read is only bounded from
@@ -471,10 +472,11 @@ for the same test is reported as known. The logs are named
 ``build/test/logs/mixed_sweep_seedN.log``. To repeat a seed, you run the
 binary with ``+test=mixed +crossings=20000 +verilator+seed+N``.
 
-One seed of 20,000 crossings takes 25 to 35 s. The mixed entries of the test
-list, three passing seeds (28, 29 and 30) and twelve known ones, take about
-255 s of processor time together and 91 s of wall-clock time three at a time.
-Eleven of the known seeds stop early on the assertion described below.
+One seed of 20,000 crossings takes 15 to 35 s, depending on the load of the
+machine. The mixed entries of the test list, three passing seeds (28, 29 and
+30) and eleven known ones, took 145 s of processor time together and 54 s of
+wall-clock time three at a time. The known seeds stop early on the assertion
+described below.
 
 Results of the mixed test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -482,7 +484,7 @@ Results of the mixed test
 ==========  =========  ====================  ===========================
 Seeds       Crossings  Result                Measured by
 ==========  =========  ====================  ===========================
-1 to 100    20,000     88 passed, 12 failed  ``make regress SEEDS=100``
+1 to 100    20,000     89 passed, 11 failed  ``make regress SEEDS=100``
 28, 29, 30  20,000     3 passed              ``make test``
 ==========  =========  ====================  ===========================
 
@@ -490,31 +492,30 @@ Seeds 52, 54, 61, 68, 73, 74, 80, 85, 88, 94 and 99 stop on the assertion
 ``a_close_refs_range`` of ``tgr_expire`` in the strobe where five served
 triggers first cover one crossing (WINDOW 4, TRIG on four strobes in a row and
 a calibration trigger on the last). ``cal_refs`` repeats that stimulus on its
-own and stops the same way. Seed 69 ends with LOST_HITS one below LATE_HITS.
-Every failing seed is listed ``known`` in ``dv/tests.list`` and in the known
+own and stops the same way. Every failing seed is listed ``known`` in ``dv/tests.list`` and in the known
 issues of the README.
 
-The 88 passing seeds drew and saw the following, summed from their ``drawn:``
+The 89 passing seeds drew and saw the following, summed from their ``drawn:``
 and ``seen:`` lines.
 
 ============================================  ==========
 Outcome                                       Count
 ============================================  ==========
-Single-bit link errors written                3,333
-Double-bit link errors written                1,408
-Events with the corrected flag                108
-Truncated events                              47
+Single-bit link errors written                3,371
+Double-bit link errors written                1,421
+Events with the corrected flag                112
+Truncated events                              48
 STATUS.FLIST_ERR read set                     51
-LEAKED read above 0                           38
+LEAKED read above 0                           42
 Records missing for lack of entries           0
-BCRs inside the open window                   3,958
+BCRs inside the open window                   3,992
 BCRs inside the old schedule of another BCR   44
-PRBS periods                                  1,600
-Triggers skipped for capacity                 15,989
-Triggers lost                                 13,943
-Readback frames                               10,977
-Monitor frames                                8,856
-Counter values bounded                        12,659
+PRBS periods                                  1,614
+Triggers skipped for capacity                 16,207
+Triggers lost                                 14,041
+Readback frames                               11,128
+Monitor frames                                8,909
+Counter values bounded                        12,779
 ============================================  ==========
 
 Cover points

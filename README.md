@@ -102,7 +102,7 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137 ps, 168,687 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_expire`: setup +473 ps or more, hold +13 ps or more, 0 violations | `make pnr PNR_UNITS=...` |
 | Synthesized netlist in a top-level test | passes | `smoke` passes on seeds 1 to 4 | `make -C syn gl-test` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | 88 of seeds 1 to 100 pass, 12 fail (see known issues) | `make regress SEEDS=100` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | 89 of seeds 1 to 100 pass, 11 stop on an RTL assertion (see known issues) | `make regress SEEDS=100` |
 
 The list-path proofs are bounded at depths 12 to 17 cycles, including the
 induction invariants at 12. On the trigger path, the order of decisions is
