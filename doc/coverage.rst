@@ -73,14 +73,14 @@ or branch and have no points.
 Results
 -------
 
-The figures below were measured by ``make coverage`` over 49 tests, all of
+The figures below were measured by ``make coverage`` over 76 tests, all of
 which passed.
 
 ==============================  ==================  ==================
 File                            Lines               Branch arms
 ==============================  ==================  ==================
 ``prim/tgr_fifo.sv``            24/24 (100 %)       14/14 (100 %)
-``prim/tgr_ram_1r1w.sv``        30/30 (100 %)       14/14 (100 %)
+``prim/tgr_ram_1r1w.sv``        29/29 (100 %)       12/12 (100 %)
 ``prim/tgr_ram_1rw.sv``         8/8 (100 %)         6/6 (100 %)
 ``prim/tgr_rr_multi.sv``        18/19 (94.7 %)      9/10 (90.0 %)
 ``prim/tgr_secded_dec.sv``      20/26 (76.9 %)      4/4 (100 %)
@@ -88,9 +88,9 @@ File                            Lines               Branch arms
 ``prim/tgr_skid.sv``            31/31 (100 %)       8/8 (100 %)
 ``prim/tgr_tmr_copy.sv``        5/5 (100 %)         2/2 (100 %)
 ``prim/tgr_tmr_reg.sv``         1/1 (100 %)         2/2 (100 %)
-``tgr_alloc_group.sv``          95/95 (100 %)       44/44 (100 %)
-``tgr_bucket_group.sv``         83/89 (93.3 %)      38/38 (100 %)
-``tgr_csr.sv``                  98/98 (100 %)       26/26 (100 %)
+``tgr_alloc_group.sv``          93/93 (100 %)       46/46 (100 %)
+``tgr_bucket_group.sv``         86/92 (93.5 %)      40/40 (100 %)
+``tgr_csr.sv``                  103/103 (100 %)     28/28 (100 %)
 ``tgr_enc.sv``                  126/126 (100 %)     28/28 (100 %)
 ``tgr_evb.sv``                  87/89 (97.8 %)      30/30 (100 %)
 ``tgr_expire.sv``               115/115 (100 %)     48/48 (100 %)
@@ -104,7 +104,7 @@ File                            Lines               Branch arms
 ``tgr_trig_time.sv``            113/113 (100 %)     36/36 (100 %)
 ``tgr_walk.sv``                 193/193 (100 %)     70/70 (100 %)
 ``tgr_walk_engine.sv``          85/85 (100 %)       32/32 (100 %)
-**Total**                       1643/1665 (98.7 %)  559/562 (99.5 %)
+**Total**                       1648/1670 (98.7 %)  563/566 (99.5 %)
 ==============================  ==================  ==================
 
 Lines not reached
@@ -150,51 +150,52 @@ merged database under their own labels.
 =====================================================  =========================  ===========
 Cover point                                            Label                      Hits
 =====================================================  =========================  ===========
-Record taken in the closing strobe's cycle             stored at close            71
-Record taken in the cycle after the closing strobe     late after close           80
-Record late by its stamp (unresolved or unsynced)      late unsynced,             943
+Record taken in the closing strobe's cycle             stored at close            1,381
+Record taken in the cycle after the closing strobe     late after close           1,396
+Record late by its stamp (unresolved or unsynced)      late unsynced,             52,899
                                                        late unresolved
-Trigger skipped before synchronization                 skip unsynced              14
-Trigger skipped because its window is closed           skip closed                184
-Trigger skipped for capacity                           capacity skip              61
-Trigger lost with the skip queue full                  lost                       3
-Close schedule kept for the old values after a BCR     old-schedule closes        31
-Two BCRs 20 crossings apart                            close BCR pairs            not printed
-Stamp resolved in an older epoch                       older epoch                2867
-Calibration trigger and TRIG on one strobe             calibration with TRIG      7
-CAL while a calibration trigger is armed               CAL ignored                22
-Readback frame                                         readback frames            28
-Every group out of entries                             groups out of entries      not printed
-Single-bit link error corrected in a walk              corrected events           1
-Uncorrectable link error in a walk                     uncorrectable walks,       1
+Trigger skipped before synchronization                 skip unsynced              156
+Trigger skipped because its window is closed           skip closed                2,347
+Trigger skipped for capacity                           capacity skip              2,571
+Trigger lost with the skip queue full                  lost                       2,450
+Close schedule kept for the old values after a BCR     old-schedule closes        671
+Two BCRs 20 crossings apart                            close BCR pairs            379
+Stamp resolved in an older epoch                       older epoch                240,323
+Calibration trigger and TRIG on one strobe             calibration with TRIG      47
+CAL while a calibration trigger is armed               CAL ignored                242
+Readback frame                                         readback frames            5,917
+Every group out of entries                             groups out of entries      255
+Single-bit link error corrected in a walk              corrected events           21
+Uncorrectable link error in a walk                     uncorrectable walks,       10
                                                        truncated events
-Uncorrectable link error in a free list                free-list errors           not printed
-COUNTER_CLEAR while counters increment                 clears while counting      not printed
-READBACK refused with four frames queued               readbacks refused          not printed
-Readback frame of every readable register              all registers read back    not printed
-Monitor frames cycling through the counters            monitor frames             42
-CAL on the strobe where the calibration trigger fires  CAL on firing strobe       not printed
-ECR on the strobe where the calibration trigger fires  ECR on firing strobe       not printed
-ECR directly before and after a TRIG                   ECR next to TRIG           not printed
-Configuration copy repaired, also on a BCR strobe      repairs on BCR             not printed
-PRBS mode entered and left                             PRBS exits                 not printed
-First block after a core reset                         first blocks after reset   not printed
+Uncorrectable link error in a free list                free-list errors           5
+Link read discarded behind a free-list cut             reads behind a free-list   2
+                                                       cut
+COUNTER_CLEAR while counters increment                 clears while counting      16
+READBACK refused with four frames queued               readbacks refused          955
+Readback frame of every readable register              all registers read back    85
+Monitor frames cycling through the counters            monitor frames             3,364
+CAL on the strobe where the calibration trigger fires  CAL on firing strobe       5
+ECR on the strobe where the calibration trigger fires  ECR on firing strobe       4
+ECR directly before and after a TRIG                   ECR next to TRIG           86
+Configuration copy repaired, also on a BCR strobe      repairs on BCR             1
+PRBS mode entered and left                             PRBS exits                 243
+First block after a core reset                         first blocks after reset   113
 =====================================================  =========================  ===========
 
 Because the interface specification gives truncation as the only outcome of
 an uncorrectable link error in a walk, and the scoreboard rejects truncated
 events in every other test, ``truncated events`` is accepted for that point.
 
-Twelve cover points have no counter yet, so this run of ``make coverage``
-fails 12 of its 80 items. They pass once the testbench prints the labels in the
-table.
+In this run ``make coverage`` passed every one of its items, the cover
+points above included.
 
 The RTL holds three cover properties, all in ``tgr_alloc_group.sv``.
 
 ======================  ==========
 Cover property          Hits
 ======================  ==========
-``c_cut_wait``          2
-``c_squash``            16
-``c_read_each_cycle``   544,427
+``c_cut_wait``          86
+``c_squash``            37
+``c_read_each_cycle``   1,981,400
 ======================  ==========

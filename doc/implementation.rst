@@ -84,6 +84,12 @@ Setting                          Reason
                                  and the platform's default halo of 10 um
                                  around each would take more area than the
                                  macros themselves.
+``MACRO_ROWS_HALO_X/Y = 3``      No standard-cell row is made in the channels
+                                 of about 4.5 um that the placement halo
+                                 leaves between macros. With the platform's
+                                 2 um, a single row was left in each, global
+                                 placement filled it and detailed placement
+                                 of ``tgr_bucket`` failed on 112 cells.
 ``GDS_ALLOW_EMPTY = fake.*``     The fake macros have no layout.
 ===============================  =============================================
 
@@ -424,15 +430,35 @@ mux of ``tgr_alloc`` back to the link RAM address, had a margin of +354 ps
 as a chain in the RTL as first listed. It now lies inside ``tgr_bucket`` and
 is timed by the layout of that unit.
 
-``tgr_lane`` is the only unit with a routed port report, from ``make pnr
-PNR_UNITS=tgr_lane NUM_CORES=2``. From its synthesized netlist to the routed
-block the arrival at its outputs grew by 124 to 201 ps, clock insertion
-included, and the path from ``i_rst_n`` to its flops by 230 ps. A chain
-with a margin of a few hundred picoseconds before placement can therefore
-fail after layout. No chain can be checked at the routed stage until both
-units at its ends, and the unit it passes through, have been laid out again
-with ``make pnr``, and ``make -C syn boundary`` fails on the missing reports
-until then.
+From the synthesized netlist of ``tgr_lane`` to its routed block the
+arrival at its outputs grew by 124 to 201 ps, clock insertion included, and
+the path from ``i_rst_n`` to its flops by 230 ps. A chain with a margin of a
+few hundred picoseconds before placement can therefore fail after layout.
+
+At the routed stage, ``syn/boundary.py`` was run on the port reports of the
+units routed so far (``tgr_lane``, ``tgr_enc``, ``tgr_ingress``, ``tgr_trig``,
+``tgr_csr`` and ``tgr_expire``, each given with ``--report``). The 30 chains
+whose units are all among them fit. The other 61 chains fail on missing
+reports, so ``make -C syn boundary`` fails as a whole. The tightest routed
+chains are listed below, and the other 21 have margins of +767 ps or more.
+
+===========================================  =========  ========================
+Chain                                        Margin     Measured by
+===========================================  =========  ========================
+trig.o_close_seq through ingress to ingress  +77.8 ps   ``make -C syn boundary``
+trig.o_close_seq through ingress to trig     +97.3 ps   ``make -C syn boundary``
+trig.o_close_valid to ingress                +176.6 ps  ``make -C syn boundary``
+trig.o_close_seq through ingress to expire   +262.1 ps  ``make -C syn boundary``
+trig.o_close_valid to expire                 +360.9 ps  ``make -C syn boundary``
+ingress.o_close_ready to ingress             +490.5 ps  ``make -C syn boundary``
+ingress.o_close_ready to trig                +510.0 ps  ``make -C syn boundary``
+csr.o_cfg to trig                            +639.2 ps  ``make -C syn boundary``
+ingress.o_close_ready to expire              +674.8 ps  ``make -C syn boundary``
+===========================================  =========  ========================
+
+The two tightest chains carry the close sequence number from ``tgr_trig``
+through the held-record compare of ``tgr_ingress`` into the close handshake,
+with two wire allowances and the AND gates of ``tgr_top``.
 
 Results
 -------
@@ -446,13 +472,13 @@ Synthesis of ``tgr_top``
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                168,687                  ``make synth``
+Cells                                166,156                  ``make synth``
 Macros                               64 fakeram_256x64,       ``make synth``
                                      64 fakeregfile_128x64
-Area, macros included                85,111 um2               ``make synth``
-Worst setup slack                    +137 ps                  ``make synth``
+Area, macros included                84,949 um2               ``make synth``
+Worst setup slack                    +137.6 ps                ``make synth``
 Total negative slack                 0 ps                     ``make synth``
-Worst setup slack after sizing       +174 ps                  ``make synth``
+Worst setup slack after sizing       +349.4 ps                ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
@@ -505,38 +531,50 @@ that stage, with an ideal clock.
 Layout of units
 ~~~~~~~~~~~~~~~
 
-``tgr_lane``, ``tgr_csr`` and ``tgr_enc`` were taken to a routed block at
-full size with ``make pnr PNR_UNITS=<unit> NUM_CORES=2``, one unit per call,
-and ``tgr_expire`` with ``NUM_CORES=4``. All four passed. ``tgr_expire``
-holds the four held-ring macros, whose area is not in its cell area. Cells are the placed standard cells, tap cells and
-buffers included and fill cells excluded. Cell area is the area of these
-cells, which take 41 to 44 % of the core area. Slack is taken after
-detailed routing with the extracted parasitics and a propagated clock.
+Each unit below was laid out from the RTL as committed with this document, at full
+size, with ``make pnr PNR_UNITS=<unit>`` and ``NUM_CORES`` of 2 to 4, one unit
+per call. Cells are the placed standard cells, tap cells and buffers
+included and fill cells excluded. Router violations are the count left by
+the detailed router after its last iteration. The slack figures were
+measured by ``make -C syn pnr-sta``, which ``make pnr`` calls on each unit,
+with the extracted parasitics and a propagated clock, and the other figures
+by ``make pnr``. The units below passed:
 
-=========================  ===========  ===========  ===========  ===========
-Figure                     tgr_lane     tgr_csr      tgr_enc      tgr_expire
-=========================  ===========  ===========  ===========  ===========
-Cells                      1,676        5,578        6,203        20,805
-Cell area                  225 um2      724 um2      812 um2      2,725 um2
-Core area                  517 um2      1,763 um2    1,968 um2    9,012 um2
-Routed nets                1,625        5,248        5,884        20,011
-Router violations          0            0            0            0
-Worst setup slack, WC      +520.2 ps    +473.5 ps    +752.1 ps    +623.2 ps
-Worst hold slack, WC       +16.2 ps     +13.0 ps     +20.7 ps     +56.7 ps
-Worst setup slack, BC      +696.5 ps    +662.4 ps    +1,100.9 ps  +765.0 ps
-Worst hold slack, BC       +50.1 ps     +49.9 ps     +47.7 ps     +28.7 ps
-=========================  ===========  ===========  ===========  ===========
+===========  ======  ======  =========  =================  =========  ========  ===========  ========
+Unit         Cells   Macros  Core area  Router violations  Setup WC   Hold WC   Setup BC     Hold BC
+===========  ======  ======  =========  =================  =========  ========  ===========  ========
+tgr_lane     1,676   0       517 um2    0                  +520.2 ps  +16.2 ps  +696.5 ps    +50.1 ps
+tgr_csr      5,675   0       1,785 um2  0                  +468.2 ps  +20.3 ps  +648.6 ps    +50.0 ps
+tgr_enc      6,203   0       1,968 um2  0                  +752.1 ps  +20.7 ps  +1,100.9 ps  +47.7 ps
+tgr_ingress  25,680  0       7,662 um2  0                  +101.4 ps  +48.3 ps  +532.7 ps    +41.9 ps
+tgr_trig     27,214  0       9,115 um2  0                  +261.5 ps  +61.7 ps  +850.4 ps    +50.3 ps
+tgr_expire   20,822  4       9,012 um2  0                  +610.1 ps  +50.3 ps  +756.1 ps    +37.2 ps
+===========  ======  ======  =========  =================  =========  ========  ===========  ========
 
-Router violations are the count left by the detailed router after its last
-iteration. The slack figures were measured by ``make -C syn pnr-sta``, which
-``make pnr`` calls on each unit, and the other figures by ``make pnr``.
+The worst setup path of ``tgr_ingress`` runs from ``i_free_count`` through
+the able-group check and the steering mux into the steer registers, and that of ``tgr_trig`` from
+the close sequence register to ``o_close_valid``. The detailed router left
+6,911 violations after its first iteration on ``tgr_ingress`` and 6,657 on
+``tgr_trig``, and reached zero after five and seven iterations.
 
-The worst setup paths of ``tgr_lane`` and ``tgr_csr`` run straight from an
-input to an output through gates only, from ``i_rst_n`` to ``o_svc_ready``
-and from ``i_presetn`` to ``o_prdata``, and meet the 30 % port budgets on
-both sides. The worst setup path of ``tgr_enc`` runs from a flop to
-``o_word``. Every worst hold path at the slow corner starts at an input port
-and ends at a flop.
+Two units did not close:
+
+``tgr_bucket``
+   In the first run, detailed placement failed on 112 cells. Global
+   placement had put them in single rows left between macros by the 2 um
+   placement halo, and they could not be legalized. ``MACRO_ROWS_HALO_X``
+   and ``MACRO_ROWS_HALO_Y`` were raised to 3 um, which leaves no row in
+   those channels, and placement then passed. In the second run, hold repair
+   after clock-tree synthesis stopped when it reached the flow's buffer limit,
+   after 5,399 hold buffers, with a worst hold slack of -299.9 ps at the
+   directory list registers (``new_list``) of ``tgr_bucket_group``. The
+   cause has not been found. No routed figure exists.
+
+``tgr_walk``
+   The run was stopped in detailed routing. After global routing the worst
+   setup slack was +413.5 ps and the worst hold slack +32.3 ps, but the first
+   router iteration left 8,534 violations and the second was still running
+   after 100 minutes. No routed figure exists.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -568,9 +606,9 @@ You can choose another test with ``TEST`` and another seed with ``SEED``.
 The build takes about 25 minutes with three jobs, most of it in Verilator,
 and the smoke test itself runs in under two seconds.
 
-The smoke test passed on the netlist with seed 1 (3,729 checks, 30 events
-served and one skipped, 366 hits). The same build also passed with seeds 2,
-3 and 4. The single_error, flist_error, flist_phantom, scrub and link_error
+The smoke test passed on the netlist of the RTL as committed with this
+document, with seed 1 (3,729 checks, 30 events served and one skipped, 366
+hits). Seeds 2, 3 and 4 were run on an earlier netlist only. The single_error, flist_error, flist_phantom, scrub and link_error
 tests cannot run on the netlist, because they write into the link RAM array or
 into copy 0 of LATENCY, and neither exists as a variable in the netlist. The
 script points ``TGR_LINK_WORD`` and ``TGR_LATENCY_COPY0`` at placeholders, and
@@ -579,19 +617,16 @@ these tests fail on their placeholder check.
 Not run
 ~~~~~~~
 
-``make pnr`` has been run on ``tgr_lane``, ``tgr_csr``, ``tgr_enc`` and
-``tgr_expire`` only. ``tgr_ingress`` was started but had not finished
-detailed routing when these results were recorded. ``tgr_alloc``,
-``tgr_bucket``, ``tgr_trig``, ``tgr_walk`` and ``tgr_evb`` have not been
-placed, clock-tree synthesized or routed, and ``tgr_top`` has not been laid out as a whole.
-There is no figure for routing, router violations, hold slack or the fast
-corner (BC) of these units, and the requirement that every unit closes at
-both corners is unmet until they run. Only the smoke test has
-been run on the synthesized netlist, without delays and before placement.
+``tgr_alloc`` has not been laid out. Its run was stopped during synthesis to
+leave the machine to the other units. ``tgr_evb`` was in detailed routing
+when these results were recorded, and there is no routed figure for either.
+``tgr_bucket`` and ``tgr_walk`` did not close, as described under Layout of
+units. The requirement that every unit closes at both corners is therefore
+unmet, and ``tgr_top`` has not been laid out as a whole. Only the smoke test
+has been run on the synthesized netlist, without delays and before
+placement.
 
-The synthesis of ``tgr_top``, the cell counts of the units and the layout of
-``tgr_expire`` above were taken before the changes under unit-boundary
-timing, which touch ``tgr_alloc``, ``tgr_bucket`` and ``tgr_expire``. They
-have not been repeated. Only ``tgr_lane`` has a routed port report, so
-``make -C syn boundary`` has not been run on routed blocks. ``make formal``
-passed all five of its checks on the RTL with the three changes.
+The cell counts of the units in the table under Units were taken before the
+changes under unit-boundary timing and have not been repeated.
+``make -C syn boundary`` checks only the chains between routed units, as
+described under Unit-boundary timing.

@@ -472,28 +472,33 @@ for the same test is reported as known. The logs are named
 ``build/test/logs/mixed_sweep_seedN.log``. To repeat a seed, you run the
 binary with ``+test=mixed +crossings=20000 +verilator+seed+N``.
 
-One seed of 20,000 crossings takes 15 to 35 s, depending on the load of the
-machine. The mixed entries of the test list, three passing seeds (28, 29 and
-30) and eleven known ones, took 145 s of processor time together and 54 s of
-wall-clock time three at a time. The known seeds stop early on the assertion
-described below.
+One seed of 20,000 crossings takes 15 to 35 s on an idle machine. The test
+list runs 14 seeds in ``make test``: 28, 29 and 30, and the eleven seeds that
+first failed on the close-reference check described below.
 
 Results of the mixed test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==========  =========  ====================  ===========================
-Seeds       Crossings  Result                Measured by
-==========  =========  ====================  ===========================
-1 to 100    20,000     89 passed, 11 failed  ``make regress SEEDS=100``
-28, 29, 30  20,000     3 passed              ``make test``
-==========  =========  ====================  ===========================
+=======================  =========  ====================  ==========================
+Seeds                    Crossings  Result                Measured by
+=======================  =========  ====================  ==========================
+1 to 100, first RTL      20,000     89 passed, 11 failed  ``make regress SEEDS=100``
+1 to 100, final RTL      20,000     100 passed            ``make regress SEEDS=100``
+28 to 30 and the eleven  20,000     14 passed             ``make test``
+=======================  =========  ====================  ==========================
 
-Seeds 52, 54, 61, 68, 73, 74, 80, 85, 88, 94 and 99 stop on the assertion
-``a_close_refs_range`` of ``tgr_expire`` in the strobe where five served
-triggers first cover one crossing (WINDOW 4, TRIG on four strobes in a row and
-a calibration trigger on the last). ``cal_refs`` repeats that stimulus on its
-own and stops the same way. Every failing seed is listed ``known`` in ``dv/tests.list`` and in the known
-issues of the README.
+In the first sweep, seeds 52, 54, 61, 68, 73, 74, 80, 85, 88, 94 and 99
+stopped on the assertion ``a_close_refs_range`` of ``tgr_expire`` in the
+strobe where five served triggers first cover one crossing (WINDOW 4, TRIG on
+four strobes in a row and a calibration trigger on the last). The interface
+allows five references, and the expire stores and releases them correctly,
+so the check was too tight. It now allows one more reference than WINDOW.
+``cal_refs`` repeats that stimulus on its own. The eleven seeds and
+``cal_refs`` are kept in the test list as passing tests. The second sweep ran
+the 100 seeds with the arguments that ``make regress`` gives them, on the
+``tb_top`` build of ``make test`` from the final RTL, which is the RTL as
+committed with this page,
+and judged each log by the rule of ``dv/run_tests.py``.
 
 The 89 passing seeds drew and saw the following, summed from their ``drawn:``
 and ``seen:`` lines.

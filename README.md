@@ -84,6 +84,17 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and
 bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 `FLOW_HOME`.
 
+## Release status
+
+This tree is the candidate for release 1.0. Every feature is in the RTL and
+exercised at the top level, and [doc/test_plan.rst](doc/test_plan.rst) maps
+each requirement to its tests and says where a check is made only in a unit
+test. The known issues below hold no data corruption and no hang. The release waits for layout, because not every unit closes
+with `make pnr`: `tgr_bucket` misses hold by 299.9 ps after
+clock-tree synthesis, `tgr_walk` has not finished detailed routing, and
+`tgr_alloc` and `tgr_evb` have no routed result yet. The details are in
+[doc/implementation.rst](doc/implementation.rst).
+
 ## Measured results
 
 | Figure | Requirement | Result | Measured by |
@@ -93,16 +104,15 @@ bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
 | Blocks carrying event data while event data waits, one trigger per 20 crossings, LATENCY 100, no service frames | at least 95 %, no trigger skipped | 99.75 % over 5,293 blocks, none skipped | `make test` (`lane_efficiency`) |
 | Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.94 %, 96.94 % and 96.92 % over 84,211, 84,701 and 86,997 blocks, none skipped or lost, at most 17 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
 | Records taken with all eight ports offering in every cycle, LATENCY 16, 200 crossings | at least 44 per crossing, no port waiting more than 4 cycles | 44.1 per crossing (8,816 records), longest wait 3 cycles, on four seeds | `make test` (`ingress_rate`, `ingress_fair`) |
-| Header latency on an idle instance, LATENCY 16, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst | `make test` (`latency_target`) |
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.5 % to 0.9 % per group | `make test` (`listpath_rw_per_cycle`) |
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137 ps, 168,687 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_expire`: setup +473 ps or more, hold +13 ps or more, 0 violations | `make pnr PNR_UNITS=...` |
-| Synthesized netlist in a top-level test | passes | `smoke` passes on seeds 1 to 4 | `make -C syn gl-test` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | 89 of seeds 1 to 100 pass, 11 stop on an RTL assertion (see known issues) | `make regress SEEDS=100` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+349.4 ps after gate sizing), 166,156 cells, 128 macros | `make synth` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_ingress`, `tgr_trig`, `tgr_expire` close with 0 router violations, setup +101.4 ps or more and hold +16.2 ps or more; the other units do not yet (see known issues) | `make pnr PNR_UNITS=...` |
+| Synthesized netlist in a top-level test | passes | `smoke` passes on seed 1, 3,729 checks | `make -C syn gl-test` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 pass | `make regress SEEDS=100` |
 
 The list-path proofs are bounded at depths 12 to 17 cycles, including the
 induction invariants at 12. On the trigger path, the order of decisions is
@@ -117,7 +127,7 @@ The synthesis figures are taken before placement, without wire loads, and
 
 | Issue | Reason |
 |---|---|
-| `make pnr` has run on four units only | `tgr_lane`, `tgr_csr`, `tgr_enc` and `tgr_expire` route with no violations and positive setup and hold slack at both corners. The six larger units and the top have not been laid out, so the release requirement that every unit closes at both corners is not yet shown. |
+| Layout does not close on every unit | `tgr_lane`, `tgr_csr`, `tgr_enc`, `tgr_ingress`, `tgr_trig`, `tgr_expire` route with no violation and positive setup and hold slack at both corners. `tgr_bucket` did not close in two runs: detailed placement first failed on cells in the channels between macros (fixed in the flow configuration), then hold repair after clock-tree synthesis stopped at the buffer limit with a worst hold slack of -299.9 ps at its directory list registers. `tgr_walk` left 8,534 violations after its first router iteration and was stopped in the second; its setup and hold slack after global routing were +413.5 ps and +32.3 ps. `tgr_alloc` and `tgr_evb` have no routed result, and `tgr_top` has not been laid out. The unit-boundary check covers only the 30 chains between routed units. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive, so they are proved to 32 and 44 cycles. The trailer bound is also not derived for a full walk message queue. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
