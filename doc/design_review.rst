@@ -209,3 +209,39 @@ cases before the list units were written.
        written in the previous cycle.
      - ``group_pipeline`` model; ``bucket_random`` (append then close 1
        to 4 cycles apart); ``listpath_close_cycle``
+
+Implementation review
+---------------------
+
+The unit constraints were reviewed against the timing of the assembled top
+after the units had been laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - Port setup was timed from the ideal edge with the unit's own tree
+       propagated, while input hold was timed from a flop of the unit. A
+       chain from ``tgr_bucket.o_lnk_next`` into ``tgr_alloc`` was charged
+       the 510 ps insertion delay of the bucket's link RAM macros and
+       credited up to 899 ps at the allocator's flops. Under the top-level
+       tree that the hold constraint assumes, which balances the registers
+       of both units, neither is paid or given, so a chain that ends at a
+       unit with a long tree can pass the unit-boundary check by up to
+       899 ps more than it has. The same error failed ``tgr_bucket`` by
+       149.7 ps on outputs that have room.
+     - Timing failure in silicon
+     - Every port delay, setup and hold, is timed from the clock at one
+       reference flop of the unit, and output hold holds 50 ps past it.
+       The top-level tree must balance the reference flops of all units
+       within 50 ps, which ``make -C syn boundary`` subtracts from every
+       chain.
+     - ``make pnr`` (every unit under the new constraints);
+       ``make -C syn pnr-sta`` (reference and register clock latencies);
+       ``make -C syn boundary`` (chains with the skew allowance)

@@ -150,44 +150,66 @@ Constraints
 Constraint             Value                Reason
 =====================  ===================  ==================================
 Clock ``i_clk``        2,083 ps (480 MHz)   the specification's clock
-Input delay, max       625 ps (30 %)        the driving logic outside the
-                                            block uses the first 30 % of the
+Reference pin          clock pin of the     the top-level tree balances the
+                       first flop of the    reference flops of all units
+                       block
+Input delay, max       625 ps (30 %) after  the driving logic outside the
+                       the reference clock  block uses the first 30 % of the
                                             cycle
-Input delay, min       0 ps after the       the driving register sits in
-                       clock at a flop of   another unit, whose clock the
-                       the unit             top-level tree balances with
-                                            this unit's
+Input delay, min       0 ps after the       the driving flop in another unit
+                       reference clock      is clocked with the reference
 Output delay, max      625 ps (30 %)        the receiving logic needs 30 % of
-                                            the cycle
-Output delay, min      104 ps (5 %)         the receiving flop's hold
+                       before the next      the cycle
+                       reference clock
+Output delay, min      -50 ps, so the       the inter-unit skew allowance
+                       output holds 50 ps
+                       past the reference
+                       clock
 =====================  ===================  ==================================
 
 The input delays apply to every input except the clock, the resets
 included. ``i_rst_n`` and ``i_presetn`` are synchronous, so they are timed as
 data. There are no false paths, multicycle paths or other exceptions.
 
-Input hold is timed from the clock at the first flop of the unit, taken as
-the reference pin of the input delay, and not from the ideal edge. Timed
-from the ideal edge, every input path of a unit has to be delayed by the
-whole insertion delay of the unit's own clock tree, although in ``tgr_top``
-the driving register sees the same balanced clock. This took 2,393 hold
-buffers in ``tgr_ingress`` and 3,095 in ``tgr_walk``, and in ``tgr_bucket`` and
-``tgr_alloc`` hold repair reached the buffer limit with -299.9 ps and
--795.9 ps left at input registers. With the present constraint, clock-tree
-synthesis of ``tgr_walk`` and ``tgr_trig`` inserted no hold buffer. OpenSTA keeps one reference pin for each
-clock edge of an input delay, so the constraint gives the hold delay on the
-falling edge, half a period back, and the setup delay stays on the ideal
-rising edge. Setup is timed exactly as before. No delay is assumed of the
-driving logic beyond its clock, so a unit's own input paths must cover the
-flop's hold time and the skew of the unit's tree. At the unit boundary,
-hold then relies on the top-level tree keeping the skew between the
-registers of two units below the clock-to-output time of the driving flop
-(about 40 ps at BC), which is checked only when ``tgr_top`` is laid out.
+Every port delay, setup and hold, is timed from the clock at one reference
+flop of the unit and not from the ideal edge at the clock port. The
+reference is the first flop that ``all_registers`` returns, never a macro,
+whose clock pin comes later in the tree. ``make -C syn pnr-sta`` names it and
+gives its clock latency at both corners. With a propagated clock, a budget
+measured from the ideal edge charges every output, and credits every input,
+with the whole insertion delay of the unit's own tree, up to 510 ps at the
+link RAM macros of ``tgr_bucket`` and 899 ps at the flops of ``tgr_alloc``.
+That would hold only for a top-level tree that delivers the clock to every
+unit's clock port at the same instant, while the input hold constraint
+needs a tree that balances the registers of all units. Measured from the
+reference flop, each unit is charged or credited only the difference
+between its launching or capturing register and its own reference.
 
-The input hold constraint was changed after ``tgr_lane``, ``tgr_csr``,
-``tgr_enc``, ``tgr_ingress``, ``tgr_trig``, ``tgr_expire`` and ``tgr_evb`` had
-been laid out. Their runs timed input hold from the ideal edge, which asks
-more of every input path, and setup is timed the same way in both.
+Timing all four delays from one reference pin also leaves them on the
+rising edge. OpenSTA keeps one reference pin for each clock edge of a port
+delay, so the earlier constraint, which took only input hold from a flop,
+had to give that delay on the falling edge, half a period back.
+
+Requirement on the top-level tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit figures add up to the timing of ``tgr_top`` only if the top-level
+clock tree delivers the clock to the reference flops of all ten units
+within 50 ps of one another. This inter-unit skew allowance is used twice:
+
+* On setup, ``make -C syn boundary`` subtracts 50 ps from the margin of
+  every chain, once, because only the reference of the launching unit and
+  that of the capturing unit enter a chain. A path through a unit from an
+  input to an output is measured from one reference, which cancels.
+* On hold, an input may change as early as 0 ps after the reference clock
+  of its unit, and every output holds at least 50 ps past the reference
+  clock of its own unit. A receiving reference up to 50 ps late is then
+  covered by the driver, and the receiver's own input paths cover the hold
+  time of its flops and the skew of its own tree, so each part of a
+  connection's hold is counted once.
+
+This requirement is checked only when ``tgr_top`` is laid out, which has not
+been done.
 
 Unit-boundary timing
 --------------------
