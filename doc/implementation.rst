@@ -822,7 +822,9 @@ the macro models from ``syn/models`` and the flags of the RTL tests
 into the flat ``i_cg_record`` port of the netlist, with port 0 in the top
 bits. The simulation has two states and no delays, and every flop and macro
 row starts from the random value that ``+verilator+rand+reset+2`` gives it.
-You can choose another test with ``TEST`` and another seed with ``SEED``.
+You can choose another test with ``TEST`` and the seeds with ``SEED``
+as a list (``SEED="1 2 3"``). The testbench is built once and run on every
+seed.
 The build takes about 25 minutes with three jobs, most of it in Verilator,
 and the smoke test itself runs in under two seconds.
 

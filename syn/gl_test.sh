@@ -6,7 +6,7 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 work=$repo/build/gl
 netlist=$repo/build/syn/tgr_top/results/1_2_yosys.v
 test=${TEST:-smoke}
-seed=${SEED:-1}
+seeds=${SEED:-1}
 jobs=${JOBS:-3}
 libs=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
 
@@ -76,18 +76,24 @@ verilator --binary --timing --assert -Wno-fatal \
   { tail -20 "$work/build.log"; echo "gl-test: build failed"; exit 1; }
 echo "gl-test: built in $((SECONDS - start)) s"
 
-# Run from random initial state
-echo "gl-test: running $test with seed $seed"
-start=$SECONDS
-status=0
-"$work/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
-  2>&1 | tee "$work/$test.log" || status=$?
-echo "gl-test: ran in $((SECONDS - start)) s"
+# Run from random initial state, once a seed
+failed=0
+for seed in $seeds; do
+  echo "gl-test: running $test with seed $seed"
+  start=$SECONDS
+  status=0
+  log=$work/${test}_seed$seed.log
+  "$work/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
+    2>&1 | tee "$log" || status=$?
+  echo "gl-test: ran in $((SECONDS - start)) s"
+  if [ "$status" -eq 0 ] && grep -qE "^$test: [0-9]+ passed, 0 failed$" "$log"; then
+    echo "gl-test: $test passed on the netlist with seed $seed"
+  else
+    echo "gl-test: $test failed on the netlist with seed $seed (exit $status), log in $log"
+    failed=$((failed + 1))
+  fi
+done
 
 # Judge
-if [ "$status" -eq 0 ] && grep -qE "^$test: [0-9]+ passed, 0 failed$" "$work/$test.log"; then
-  echo "gl-test: $test passed on the netlist"
-else
-  echo "gl-test: $test failed on the netlist (exit $status), log in $work/$test.log"
-  exit 1
-fi
+[ "$failed" -eq 0 ] || { echo "gl-test: $failed of the seeds failed"; exit 1; }
+echo "gl-test: $test passed on every seed ($seeds)"
