@@ -45,6 +45,14 @@ export MACRO_PLACE_HALO = 5 5
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 
+# Narrow the halo of the link RAM field
+# With 5 um around each of its 60 register-file macros, the standard cells of
+# tgr_bucket no longer fit the room that the macro placer leaves at the
+# placement density (MPL-0065). A 4 um halo leaves them room.
+ifeq ($(DESIGN_NAME),tgr_bucket)
+export MACRO_PLACE_HALO = 4 4
+endif
+
 # Let detailed placement move buffers off macro blocks
 # Buffers that placement repair puts on long nets over a block of hit-buffer
 # macros can lie more than 27 um, the default search range, from the nearest
