@@ -156,28 +156,6 @@
     mixed_count.cals++;
   endtask
 
-  // Stop triggers and wait until an armed calibration trigger has fired
-  // drain_events only waits for triggers the model already holds, and a CAL
-  // armed late in the run fires up to 511 strobes later. Checking on the
-  // falling edge lets the model take the strobe sampled at the rising edge.
-  task automatic mixed_cal_fire();
-    /* verilator no_inline_task */
-    int waited;
-    u_fast_cmd.random_triggers = 0;
-    u_fast_cmd.period = 0;
-    u_fast_cmd.burst_left = 0;
-    u_fast_cmd.wait_strobes(1);
-    @(negedge clk);
-    if (!scoreboard_h.model.cal_armed) return;
-    waited = 1;
-    while (scoreboard_h.model.cal_armed) begin
-      u_fast_cmd.wait_strobes(1);
-      @(negedge clk);
-      waited++;
-    end
-    info($sformatf("calibration trigger fired %0d crossings into the drain", waited));
-  endtask
-
   // Pick a link word, mostly one of a recently stored record
   // While a group still hands out fresh entries in order after a core reset,
   // the entries a little below the stored count hold lists of open crossings,
@@ -566,7 +544,6 @@
     if (mixed_prbs) mixed_prbs_leave(1);
     mixed_release_stall();
     stall_percent = 0;
-    mixed_cal_fire();
     drain_events();
     mixed_report();
     check_counters();

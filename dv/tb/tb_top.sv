@@ -325,6 +325,29 @@ module tb_top;
     return count;
   endfunction
 
+  // Wait until the model holds no armed calibration trigger
+  // Checking on the falling edge lets the model take the strobe sampled at
+  // the rising edge. The trigger fires at most 511 strobes after its CAL,
+  // well inside the watchdog, so a longer wait is a failure.
+  task automatic wait_calibration();
+    /* verilator no_inline_task */
+    longint unsigned start_cycle;
+    longint start_seq;
+    @(negedge clk);
+    if (!scoreboard_h.model.cal_armed) return;
+    start_cycle = cycle;
+    start_seq = scoreboard_h.model.seq;
+    info($sformatf("calibration trigger armed, due in %0d crossings",
+                   scoreboard_h.model.cal_fire_seq - start_seq));
+    while (scoreboard_h.model.cal_armed && cycle - start_cycle <= WATCHDOG_CYCLES) @(negedge clk);
+    check(!scoreboard_h.model.cal_armed, $sformatf(
+          "watchdog: calibration trigger still armed %0d cycles into the drain", cycle - start_cycle
+          ));
+    if (scoreboard_h.model.cal_armed) end_test();
+    info($sformatf("calibration trigger fired %0d crossings into the drain",
+                   scoreboard_h.model.seq - start_seq));
+  endtask
+
   // Stop triggers and wait until every expected event has arrived
   task automatic drain_events();
     /* verilator no_inline_task */
@@ -334,8 +357,11 @@ module tb_top;
     u_fast_cmd.period = 0;
     u_fast_cmd.burst_left = 0;
     u_lane.force_stall = 0;
-    u_matrix.enable = 0;
     while (u_fast_cmd.directed.size() > 0) @(posedge clk);
+
+    // Let an armed calibration trigger fire while the matrix still runs
+    wait_calibration();
+    u_matrix.enable = 0;
     waited = 0;
     while ((outstanding() > 0 || u_matrix.backlog() > 0 || scoreboard_h.model.readbacks_due() > 0)
            && waited < 3000) begin
