@@ -52,11 +52,15 @@ specification gives no time for a list to return, so the count decides the
 fate of a record only in buffer_capacity, which fills the buffer while no list
 returns. There a record that finds every entry held must be lost.
 
-At the end of every test the triggers stop, the matrix drains and the counters
-are read over APB and compared with the model's tallies. Each test prints its
-progress and ends with the line ``NAME: N passed, M failed``, where N and M
-count checks. A test also fails when the watchdog sees no event data for 40,000
-cycles while events are due and the lane is free.
+At the end of every test the triggers stop and the fast commands still queued
+are sent. When the model holds an armed calibration trigger, the matrix keeps
+running until the strobe on which that trigger fires, so its event is drained
+and checked like any other. The matrix then stops, the events drain and the
+counters are read over APB and compared with the model's tallies. Each test
+prints its progress and ends with the line ``NAME: N passed, M failed``, where
+N and M count checks. A test also fails when the watchdog sees no event data
+for 40,000 cycles while events are due and the lane is free, or when a
+calibration trigger is still armed 40,000 cycles into the drain.
 
 Settings
 --------
