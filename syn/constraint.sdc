@@ -6,35 +6,36 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2083
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
-# Port budgets
-# Every port meets logic of the same clock outside the block. The neighbour
-# is given 30 % of the cycle before an input is valid or after an output is
-# taken, and holds an output for at least 5 % of the cycle. The resets are
-# synchronous, so they are timed like any other data input.
-set io_max [expr {0.30 * $clk_period}]
-set io_min [expr {0.05 * $clk_period}]
-set data_inputs [all_inputs -no_clocks]
-
-set_input_delay -max $io_max -clock i_clk $data_inputs
-set_output_delay -max $io_max -clock i_clk [all_outputs]
-set_output_delay -min $io_min -clock i_clk [all_outputs]
-
-# Time input hold from a register of the block
-# In tgr_top the register behind an input sits in another unit, and the
-# top-level tree balances its clock with this unit's. Timed from the ideal
-# edge, every input path would have to be delayed by the whole insertion
-# delay of the unit's own tree, close to 900 ps in tgr_alloc. OpenSTA keeps
-# one reference pin per clock edge, so the hold delay is given on the
-# falling edge, half a period back, to leave the setup delay on the ideal
-# rising edge. The reference is the first flop, never a macro, whose clock
-# pin comes later in the tree. Nothing is assumed of the driving logic
-# beyond its clock.
-set hold_reference {}
+# Reference register
+# Every port delay is taken from the clock at one flop of the block, the
+# first one found, never a macro. In tgr_top the top-level tree balances
+# these reference flops of all units with one another, so a budget measured
+# from the reference is the part of the cycle that the neighbour really
+# leaves. Timed from the ideal edge instead, every output is charged and
+# every input credited the whole insertion delay of the unit's own tree,
+# 510 ps to the link RAM macros of tgr_bucket and up to 899 ps to the flops
+# of tgr_alloc.
+set reference_pin {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
-    set hold_reference $pin
+    set reference_pin $pin
     break
   }
 }
-set_input_delay -min [expr {-0.5 * $clk_period}] -clock i_clk -clock_fall \
-  -reference_pin $hold_reference -add_delay $data_inputs
+
+# Port budgets
+# The neighbour is given 30 % of the cycle before an input is valid or after
+# an output is taken. An input may change as early as the reference clock,
+# so the block's own input paths cover the hold of its flops. An output must
+# hold until 50 ps after the reference clock, the skew allowed between the
+# reference flops of two units, so each part of a connection's hold is
+# counted once. The resets are synchronous and are timed as data.
+set io_max [expr {0.30 * $clk_period}]
+set io_min_in 0
+set io_min_out -50
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $io_max -clock i_clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $io_min_in -clock i_clk -reference_pin $reference_pin -add_delay $data_inputs
+set_output_delay -max $io_max -clock i_clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $io_min_out -clock i_clk -reference_pin $reference_pin -add_delay [all_outputs]
