@@ -65,10 +65,11 @@ report_tns
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
 report_checks -path_delay max -group_path_count 1 -fields {fanout net}
 endef
+export SYNTH_TIMING_TCL
 
 synth-timing: check-flow
 	@test -f $(NETLIST) || { echo "synth: $(NETLIST) is missing"; exit 1; }
-	$(file >$(TOP_DIR)/synth_timing.tcl,$(SYNTH_TIMING_TCL))
+	@printf '%s\n' "$$SYNTH_TIMING_TCL" > $(TOP_DIR)/synth_timing.tcl
 	$(call ORFS,tgr_top,full,run RUN_SCRIPT=$(TOP_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing)
 	grep -v -e "STA-1111" -e "STA-1140" -e "^read_liberty" $(TOP_DIR)/logs/synth_timing.log > $(TOP_DIR)/reports/synth_timing.rpt
 	@grep -E "^(cells|macros|worst slack|tns)" $(TOP_DIR)/reports/synth_timing.rpt
@@ -182,6 +183,7 @@ foreach corner $$::env(CORNERS) {
 $(PORTS_TCL)
 write_ports $$::env(REPORTS_DIR)/6_ports.rpt
 endef
+export PNR_CORNERS_TCL
 
 # Time the ports of a synthesized unit before placement
 define SYNTH_PORTS_TCL
@@ -190,10 +192,11 @@ load_design 1_synth.odb 1_synth.sdc
 $(PORTS_TCL)
 write_ports $$::env(REPORTS_DIR)/1_ports.rpt
 endef
+export SYNTH_PORTS_TCL
 
 pnr-sta: check-flow
 	@mkdir -p $(BUILD)
-	$(file >$(BUILD)/pnr_corners.tcl,$(PNR_CORNERS_TCL))
+	@printf '%s\n' "$$PNR_CORNERS_TCL" > $(BUILD)/pnr_corners.tcl
 	@for unit in $(PNR_UNITS); do \
 	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
 	  echo "pnr-sta: $$unit"; \
@@ -244,7 +247,7 @@ PORT_UNITS ?= $(FLOOR_UNIT)
 
 unit-ports: check-flow
 	@mkdir -p $(BUILD)
-	$(file >$(BUILD)/synth_ports.tcl,$(SYNTH_PORTS_TCL))
+	@printf '%s\n' "$$SYNTH_PORTS_TCL" > $(BUILD)/synth_ports.tcl
 	@for unit in $(PORT_UNITS); do \
 	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
 	  echo "unit-ports: $$unit at $$size size, log in $(BUILD)/$$unit/logs"; \
