@@ -118,7 +118,7 @@ gl-test:
 # input to output pair on its own. Slack is against the 30 % port budgets,
 # so make boundary can add up the connections between units.
 define PORTS_TCL
-proc write_ports {file_name} {
+proc write_ports {file_name latency} {
   set starts [all_registers -clock_pins]
   set macros [get_cells -hierarchical -filter "ref_name =~ fake*"]
   if {[llength $$macros] > 0} {
@@ -126,6 +126,9 @@ proc write_ports {file_name} {
   }
   set out [open $$file_name w]
   puts $$out "period [get_property [get_clocks i_clk] period]"
+  foreach line $$latency {
+    puts $$out $$line
+  }
 
   # Time outputs from registers and macros
   foreach port [all_outputs] {
@@ -155,6 +158,77 @@ proc write_ports {file_name} {
   puts $$out end
   close $$out
 }
+
+# Read the late arrival of the rising clock edge at a pin
+# Pin properties give the worst arrival over all corners, so the arrival
+# report of one corner is read instead.
+proc pin_latency {pin corner} {
+  sta::redirect_string_begin
+  sta::report_arrival $$pin -scene $$corner
+  set text [sta::redirect_string_end]
+  if {![regexp {\(\S+ \^\) r \S+:([-0-9.]+)} $$text match late]} {
+    error "no clock arrival at [get_full_name $$pin] at $$corner"
+  }
+  return $$late
+}
+
+# Take the clock latency of the reference flop, the flops and the macros
+# The reference is the pin named by the loaded constraints. It is checked
+# against the rule of syn/constraint.sdc, because the constraints of a run
+# were written out after synthesis and a flop may have been renamed since.
+proc clock_latency {sdc_file} {
+  set handle [open $$sdc_file]
+  set names {}
+  foreach {match name} [regexp -all -inline -- {-reference_pin \[get_pins \{([^\}]*)\}\]} [read $$handle]] {
+    lappend names $$name
+  }
+  close $$handle
+  set names [lsort -unique $$names]
+  if {[llength $$names] != 1} {
+    error "[llength $$names] reference pins in $$sdc_file"
+  }
+  set reference [get_pins [lindex $$names 0]]
+
+  # Sort the register clock pins
+  set flops {}
+  set first {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set cell [get_property [get_cells -of_objects $$pin] ref_name]
+    if {[string match fake* $$cell]} {
+      continue
+    }
+    lappend flops $$pin
+    if {$$first == {} && [string match DFF* $$cell]} {
+      set first $$pin
+    }
+  }
+  if {[get_full_name $$first] != [get_full_name $$reference]} {
+    error "reference pin [get_full_name $$reference] is not the first flop [get_full_name $$first]"
+  }
+  set macros [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] -filter "is_register_clock == 1"]
+
+  # Give the arrival of the rising clock edge at each corner
+  set lines {}
+  foreach corner $$::env(CORNERS) {
+    set name [get_full_name $$reference]
+    lappend lines [format "latency %s reference %s %.1f" $$corner $$name [pin_latency $$reference $$corner]]
+    foreach group {flops macros} {
+      set values {}
+      foreach pin [set $$group] {
+        lappend values [pin_latency $$pin $$corner]
+      }
+      if {[llength $$values] == 0} {
+        lappend lines "latency $$corner $$group none"
+        continue
+      }
+      set values [lsort -real $$values]
+      set mean [expr {[tcl::mathop::+ {*}$$values] / [llength $$values]}]
+      set last [lindex $$values end]
+      lappend lines [format "latency %s %s %.1f %.1f %.1f" $$corner $$group [lindex $$values 0] $$mean $$last]
+    }
+  }
+  return $$lines
+}
 endef
 
 # Time the routed block at each corner
@@ -181,7 +255,9 @@ foreach corner $$::env(CORNERS) {
   report_clock_skew -hold -scenes $$corner
 }
 $(PORTS_TCL)
-write_ports $$::env(REPORTS_DIR)/6_ports.rpt
+set latency [clock_latency $$::env(RESULTS_DIR)/6_final.sdc]
+puts [join $$latency \n]
+write_ports $$::env(REPORTS_DIR)/6_ports.rpt $$latency
 endef
 export PNR_CORNERS_TCL
 
@@ -190,9 +266,16 @@ define SYNTH_PORTS_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 $(PORTS_TCL)
-write_ports $$::env(REPORTS_DIR)/1_ports.rpt
+set latency [clock_latency $$::env(RESULTS_DIR)/1_synth.sdc]
+puts [join $$latency \n]
+write_ports $$::env(REPORTS_DIR)/1_ports.rpt $$latency
 endef
 export SYNTH_PORTS_TCL
+
+# Fail unless report $(1) gives the latencies at both corners
+LATENCY_CHECK = for corner in WC BC; do for group in reference flops macros; do \
+  grep -q "^latency $$corner $$group " $(1) || { echo "$(2): $(1) has no $$group latency at $$corner"; exit 1; }; \
+  done; done
 
 pnr-sta: check-flow
 	@mkdir -p $(BUILD)
@@ -209,6 +292,9 @@ pnr-sta: check-flow
 	  test $$(grep -c "^worst slack" $$report) -eq 4 || { echo "pnr-sta: $$report is incomplete"; exit 1; }; \
 	  if grep -qE "^worst slack (max|min) [A-Z]+ -" $$report; then echo "pnr-sta: $$unit has negative slack"; exit 1; fi; \
 	  test "$$(tail -1 $$ports 2>/dev/null)" = end || { echo "pnr-sta: $$ports is incomplete"; exit 1; }; \
+	  $(call LATENCY_CHECK,$$report,pnr-sta); \
+	  $(call LATENCY_CHECK,$$ports,pnr-sta); \
+	  grep -E "^latency" $$report; \
 	  echo "pnr-sta: port report in $$ports"; \
 	done
 
@@ -256,6 +342,8 @@ unit-ports: check-flow
 	  $(call ORFS,$$unit,$$size,synth) > $(BUILD)/$$unit.synth.out 2>&1 || { echo "unit-ports: $$unit failed synthesis"; exit 1; }; \
 	  $(call ORFS,$$unit,$$size,run RUN_SCRIPT=$(BUILD)/synth_ports.tcl RUN_LOG_NAME_STEM=1_ports) > /dev/null || exit 1; \
 	  test "$$(tail -1 $$ports 2>/dev/null)" = end || { echo "unit-ports: $$ports is incomplete"; exit 1; }; \
+	  $(call LATENCY_CHECK,$$ports,unit-ports); \
+	  grep -E "^latency" $$ports; \
 	  echo "unit-ports: port report in $$ports"; \
 	done
 

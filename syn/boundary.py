@@ -37,12 +37,30 @@ def keep_worst(table, key, slack):
         table[key] = slack
 
 
+def is_latency(fields):
+    """Tell a line of reference, flop or macro clock latency."""
+    if fields[0] != "latency" or len(fields) < 4:
+        return False
+    if fields[2] == "reference" and len(fields) == 5:
+        values = fields[4:]
+    elif fields[2] in ("flops", "macros") and len(fields) == 6:
+        values = fields[3:]
+    else:
+        return fields[2:] == ["macros", "none"]
+    try:
+        [float(value) for value in values]
+    except ValueError:
+        return False
+    return True
+
+
 def read_report(path):
     """Return the worst slack of every output, input and input-to-output pair."""
     if not os.path.isfile(path):
         raise ReportError(f"{path} is missing")
     outputs, inputs, through = {}, {}, {}
     period = None
+    latency = []
     ended = False
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -54,6 +72,8 @@ def read_report(path):
                 ended = True
             elif len(fields) == 2 and fields[0] == "period":
                 period = to_slack(fields[1], where)
+            elif fields and is_latency(fields):
+                latency.append(" ".join(fields))
             elif len(fields) == 3 and fields[0] == "out":
                 keep_worst(outputs, bus(fields[1]), to_slack(fields[2], where))
             elif len(fields) == 3 and fields[0] == "in":
@@ -67,7 +87,7 @@ def read_report(path):
         raise ReportError(f"{path} has no end mark, the report is incomplete")
     if period is None or abs(period - PERIOD) > 0.05:
         raise ReportError(f"{path}: period {period} differs from {PERIOD}")
-    return {"out": outputs, "in": inputs, "thru": through}
+    return {"out": outputs, "in": inputs, "thru": through, "latency": latency}
 
 
 def read_table(path):
@@ -156,6 +176,9 @@ def main():
         try:
             reports[unit] = read_report(paths[unit])
             print(f"boundary: read {unit} from {paths[unit]}")
+            for line in reports[unit]["latency"]:
+                if " reference " in line:
+                    print(f"boundary:   {line}")
         except ReportError as error:
             print(f"boundary: FAILED {error}")
             unreadable += 1
