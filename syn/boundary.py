@@ -2,6 +2,7 @@
 """Check the timing of unit-to-unit connections from the port reports."""
 
 import argparse
+import hashlib
 import os
 import re
 import sys
@@ -9,7 +10,9 @@ import sys
 PERIOD = 2083.0
 IO_DELAY = 0.30 * PERIOD
 WIRE = 150.0
+SKEW = 50.0
 HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.dirname(HERE)
 STAGES = {"routed": "6_ports.rpt", "synth": "1_ports.rpt"}
 
 
@@ -37,6 +40,39 @@ def keep_worst(table, key, slack):
         table[key] = slack
 
 
+def unit_sources(unit):
+    """Return the files that the layout of a unit is built from, in path order."""
+    with open(os.path.join(REPO, "rtl", "tgr_top.f")) as handle:
+        listed = [line.strip() for line in handle if line.strip().endswith(".sv")]
+    modules = {os.path.basename(path)[:-3]: path for path in listed}
+    if unit not in modules:
+        sys.exit(f"boundary: {unit} is not a module of rtl/tgr_top.f")
+
+    # Follow the instances down from the unit
+    found = {"tgr_pkg", unit}
+    pending = [unit]
+    while pending:
+        with open(os.path.join(REPO, modules[pending.pop()])) as handle:
+            text = re.sub(r"//.*", "", re.sub(r"/\*.*?\*/", "", handle.read(), flags=re.S))
+        for module in modules:
+            if module not in found and re.search(rf"\b{module}\s*(#|\w+\s*[(\[])", text):
+                found.add(module)
+                pending.append(module)
+    return sorted([modules[module] for module in found] + ["syn/config.mk", "syn/constraint.sdc"])
+
+
+def fingerprint(unit, since=None):
+    """Hash the sources of a unit as sha256sum lists them, then hash the list."""
+    listing = ""
+    for path in unit_sources(unit):
+        full = os.path.join(REPO, path)
+        if since and os.path.getmtime(full) > os.path.getmtime(since):
+            sys.exit(f"boundary: {path} changed after {since} was written")
+        with open(full, "rb") as handle:
+            listing += f"{hashlib.sha256(handle.read()).hexdigest()}  {path}\n"
+    return hashlib.sha256(listing.encode()).hexdigest()
+
+
 def is_latency(fields):
     """Tell a line of reference, flop or macro clock latency."""
     if fields[0] != "latency" or len(fields) < 4:
@@ -60,6 +96,7 @@ def read_report(path):
         raise ReportError(f"{path} is missing")
     outputs, inputs, through = {}, {}, {}
     period = None
+    stamp = None
     latency = []
     ended = False
     with open(path) as handle:
@@ -68,8 +105,12 @@ def read_report(path):
             fields = line.split()
             if ended:
                 raise ReportError(f"{where}: line after the end mark")
+            if line.startswith("#") and period is None:
+                continue
             if fields == ["end"]:
                 ended = True
+            elif len(fields) == 3 and fields[0] == "fingerprint" and period is None:
+                stamp = (fields[1], fields[2])
             elif len(fields) == 2 and fields[0] == "period":
                 period = to_slack(fields[1], where)
             elif fields and is_latency(fields):
@@ -87,7 +128,18 @@ def read_report(path):
         raise ReportError(f"{path} has no end mark, the report is incomplete")
     if period is None or abs(period - PERIOD) > 0.05:
         raise ReportError(f"{path}: period {period} differs from {PERIOD}")
-    return {"out": outputs, "in": inputs, "thru": through, "latency": latency}
+    return {"out": outputs, "in": inputs, "thru": through, "stamp": stamp, "latency": latency}
+
+
+def check_stamp(unit, report, path):
+    if report["stamp"] is None:
+        raise ReportError(f"{path} has no fingerprint line")
+    named, value = report["stamp"]
+    if named != unit:
+        raise ReportError(f"{path} is the report of {named}, not of {unit}")
+    if value != fingerprint(unit):
+        raise ReportError(f"{unit} report is stale, its fingerprint differs from the sources "
+                          f"(run make pnr PNR_UNITS={unit})")
 
 
 def read_table(path):
@@ -117,7 +169,7 @@ def split(name):
 
 def figure(reports, unit, kind, key, what):
     if unit not in reports:
-        raise ReportError(f"no report for {unit}")
+        raise ReportError(f"no usable report for {unit}")
     table = reports[unit][kind]
     if key not in table:
         raise ReportError(f"{unit} report has no {what}")
@@ -142,26 +194,42 @@ def check_row(row, reports):
     unit, port = split(row["load"])
     parts.append(PERIOD - IO_DELAY - figure(reports, unit, "in", port, f"input {port}"))
     wire = WIRE * (len(row["through"]) + 1)
-    total = sum(parts) + wire + row["top"]
+    total = sum(parts) + wire + row["top"] + SKEW
     return PERIOD - total, parts, wire
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=os.path.join(HERE, "..", "build", "syn"),
-                        help="folder holding <unit>/reports")
+    parser.add_argument("--ports", default=os.path.join(HERE, "ports"),
+                        help="folder holding the routed <unit>.rpt")
+    parser.add_argument("--build", default=os.path.join(REPO, "build", "syn"),
+                        help="folder holding <unit>/reports, for the synth stage")
     parser.add_argument("--stage", choices=sorted(STAGES), default="routed")
     parser.add_argument("--report", action="append", default=[], metavar="UNIT=PATH",
-                        help="port report of one unit, in place of the one in --build")
+                        help="port report of one unit, in place of the default one")
     parser.add_argument("--table", default=os.path.join(HERE, "boundary.tsv"))
+    parser.add_argument("--fingerprint", metavar="UNIT",
+                        help="print the fingerprint of the sources of a unit and stop")
+    parser.add_argument("--since", metavar="PATH",
+                        help="with --fingerprint, fail if a source changed after PATH")
     args = parser.parse_args()
 
+    if args.fingerprint:
+        print(fingerprint(args.fingerprint, args.since))
+        return 0
+
     rows = read_table(args.table)
+    if not rows:
+        sys.exit(f"boundary: {args.table} has no chain")
     paths = {}
     for row in rows:
         for name in [row["driver"], row["load"]] + row["through"]:
             unit = name.split(".")[0]
-            if unit != "top":
+            if unit == "top":
+                continue
+            if args.stage == "routed":
+                paths[unit] = os.path.join(args.ports, f"{unit}.rpt")
+            else:
                 paths[unit] = os.path.join(args.build, unit, "reports", STAGES[args.stage])
     for item in args.report:
         unit, _, path = item.partition("=")
@@ -170,13 +238,19 @@ def main():
         paths[unit] = path
 
     # Read the reports
+    if args.stage == "synth":
+        print("boundary: fingerprints are not checked at the synth stage, "
+              "so the reports may be older than the sources")
     reports = {}
     unreadable = 0
     for unit in sorted(paths):
         try:
-            reports[unit] = read_report(paths[unit])
+            report = read_report(paths[unit])
+            if args.stage == "routed":
+                check_stamp(unit, report, paths[unit])
+            reports[unit] = report
             print(f"boundary: read {unit} from {paths[unit]}")
-            for line in reports[unit]["latency"]:
+            for line in report["latency"]:
                 if " reference " in line:
                     print(f"boundary:   {line}")
         except ReportError as error:
@@ -200,6 +274,7 @@ def main():
         detail = " + ".join(f"{part:.0f}" for part in parts) + f" + {wire:.0f} wire"
         if row["top"]:
             detail += f" + {row['top']:.0f} top"
+        detail += f" + {SKEW:.0f} skew"
         status = "ok    " if margin >= 0 else "FAILED"
         failed += margin < 0
         print(f"{status}  {margin:+7.1f}  {chain}  ({detail})")
