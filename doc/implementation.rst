@@ -208,26 +208,67 @@ The connections below have logic on both sides or belong to such a chain.
 Port reports
 ~~~~~~~~~~~~
 
-``make pnr`` writes ``reports/6_ports.rpt`` of every unit in the same
-OpenROAD run as ``6_corners.rpt``, from the routed block with its extracted
-parasitics and a propagated clock. ``make -C syn unit-ports`` synthesizes the
-units in ``PORT_UNITS`` alone and writes ``reports/1_ports.rpt`` from the
-netlist with the same Tcl, before placement and without wire load. Both
-reports are taken at the slow corner (WC) and give setup slack against the
-port budgets of ``syn/constraint.sdc``. A slack of ``none`` means that no
-such path exists, and the report ends with a line ``end``.
+``make -C syn pnr-sta``, which ``make pnr`` calls on every unit, writes
+``reports/6_ports.rpt`` in the same OpenROAD run as ``6_corners.rpt``, from
+the routed block with its extracted parasitics and a propagated clock.
+``make -C syn unit-ports`` synthesizes the units in ``PORT_UNITS`` alone and
+writes ``reports/1_ports.rpt`` from the netlist with the same Tcl, before
+placement, without wire load and with an ideal clock. The slacks of both
+reports are setup slacks at the slow corner (WC) against the port budgets of
+``syn/constraint.sdc``, which are measured from the clock at the reference
+flop of the unit. A slack of ``none`` means that no such path exists, and
+the report ends with a line ``end``.
 
-============================  ============================================
-Line                          Slack of
-============================  ============================================
-``period <ps>``               (the clock period of the report)
-``out <port> <slack>``        the worst path from a flop or macro to the
-                              output bit
-``in <port> <slack>``         the worst path from the input bit to a flop
-                              or macro
-``thru <in> <out> <slack>``   the worst path from the input bit to the
-                              output bit
-============================  ============================================
+================================================  ================================
+Line                                              Gives
+================================================  ================================
+``fingerprint <unit> <sha256>``                   the fingerprint of the unit's
+                                                  sources (routed reports only)
+``period <ps>``                                   the clock period of the report
+``latency <corner> reference <pin> <ps>``         the clock latency of the
+                                                  reference flop
+``latency <corner> flops <min> <mean> <max>``     the clock latency over all
+                                                  flops
+``latency <corner> macros <min> <mean> <max>``    the clock latency over all
+                                                  macro clock pins, or ``none``
+                                                  in a unit without macros
+``out <port> <slack>``                            the worst path from a flop or
+                                                  macro to the output bit
+``in <port> <slack>``                             the worst path from the input
+                                                  bit to a flop or macro
+``thru <in> <out> <slack>``                       the worst path from the input
+                                                  bit to the output bit
+================================================  ================================
+
+The latency lines are given for WC and BC. A latency is the late arrival of
+the rising clock edge at a clock pin, read from the arrival report of
+OpenSTA for one corner at a time, because the pin properties give the worst
+arrival over both corners. Flops are the clock pins of the edge-triggered
+registers other than macros, and macros are the clock pins of the cells
+named ``fake*``. The reference pin is the one that the loaded constraints
+name. The run stops when it is not the first flop clock pin of
+``all_registers -edge_triggered -clock_pins``, the rule of
+``syn/constraint.sdc``, and both targets stop when a report lacks a latency
+line. Before clock-tree synthesis every latency is 0 ps, as
+``make -C syn unit-ports PORT_UNITS=tgr_lane`` shows.
+
+``make -C syn pnr-sta`` then puts two lines at the top of the routed port
+report and copies it to ``syn/ports/<unit>.rpt``, which you commit with the
+layout. The first line says that ``make -C syn pnr-sta`` generated the
+file, and the second gives the fingerprint of the sources that the layout
+was built from. Never edit these files or put a report there by hand.
+
+The sources of a unit are ``rtl/tgr_pkg.sv``, the unit's own file, every
+file of ``rtl/tgr_top.f`` whose module the unit instantiates directly or
+through its sub-modules, ``syn/config.mk`` and ``syn/constraint.sdc``. Every
+file holds one module named like the file, and ``syn/boundary.py`` finds the
+instances with a text scan that skips comments. The fingerprint is the
+SHA-256 of the output of ``sha256sum`` on these files, run at the top of the
+repository with the paths in byte order. ``python3 syn/boundary.py
+--fingerprint <unit>`` prints it. ``make -C syn pnr-sta`` refuses to copy the report when
+a source is newer than the unit's first synthesis result
+(``results/1_1_yosys_canonicalize.rtlil``), because the layout was then
+built from other files.
 
 The check
 ~~~~~~~~~
@@ -236,31 +277,50 @@ The check
 reports of every unit they name, and takes the worst bit of each port. From
 the slacks it computes the arrival at the driver's output (2,083 - 625 -
 slack), the delay through each unit on the way (2,083 - 1,250 - slack) and
-the path from the load's input to its flop (2,083 - 625 - slack). A chain
-passes when these, 150 ps of wire for every crossing between units and the
-allowance for gates in ``tgr_top`` add up to no more than 2,083 ps. The
-script prints one line per chain with its margin and ends with a pass or
-fail line. It fails on a missing or incomplete report, an unparsed line, a
-port without a timed path and an open chain.
+the path from the load's input to its flop (2,083 - 625 - slack). Each of
+these is measured from the clock at the reference flop of its unit, and a
+path through a unit starts and ends at the same reference. Only the
+reference flops of the driving and the loading unit can differ, by up to
+the 50 ps that the top-level clock tree may leave between the reference
+flops of two units. A chain passes when its figures, 150 ps of wire for
+every crossing between units, the allowance for gates in ``tgr_top`` and
+50 ps of skew, once per chain, add up to no more than 2,083 ps. Only setup
+is checked.
+
+The script prints the reference latencies of every report it reads, one
+line per chain with its margin and its parts, and a last line that says
+whether the check passed. The check passes only when every chain of the
+table is checked and passes. It fails on a missing or incomplete report, an
+unparsed line, a port without a timed path and an open chain. At the routed
+stage it also fails on a report without a fingerprint, a report of another
+unit and a stale report, whose fingerprint differs from that of the
+sources in the tree. The script names every stale unit, and you must lay it
+out again with ``make pnr PNR_UNITS=<unit>``.
 
 ==============================================  ==============================
 Command                                         Reports read
 ==============================================  ==============================
-``make -C syn boundary``                        ``6_ports.rpt`` of the routed
-                                                units
+``make -C syn boundary``                        ``syn/ports/<unit>.rpt``, so
+                                                it runs in a fresh clone
+                                                without a build folder
 ``make -C syn boundary BOUNDARY_STAGE=synth``   ``1_ports.rpt`` of ``make -C
-                                                syn unit-ports``
+                                                syn unit-ports`` in
+                                                ``build/syn``, without the
+                                                fingerprint check, which the
+                                                script states
 ``BOUNDARY_ARGS="--report tgr_alloc=<path>"``   one unit's report from another
-                                                folder, in place of
-                                                ``build/syn``
+                                                file, checked like the default
+                                                one
 ==============================================  ==============================
+
+No routed port report has been committed yet, so ``make -C syn boundary``
+fails on all ten units.
 
 The 150 ps for each crossing covers the route between the port pins of two
 units in the assembled top, with the buffers that the top-level flow inserts
 on it. It is about 7 % of the cycle and holds only if the floorplan of
 ``tgr_top`` places connected ports of neighbouring units close to each
-other. The figures also assume that the clock arrives at every unit at the
-same time, because each unit's own clock tree is in its figures.
+other.
 
 The close handshake is joined in ``tgr_top`` by two AND gates
 (``close_ready`` and ``close_take``), which are in no unit's report. The
