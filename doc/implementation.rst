@@ -243,7 +243,8 @@ Line                                              Gives
 The latency lines are given for WC and BC. A latency is the late arrival of
 the rising clock edge at a clock pin, read from the arrival report of
 OpenSTA for one corner at a time, because the pin properties give the worst
-arrival over both corners. Flops are the clock pins of the edge-triggered
+arrival over both corners. The early arrival, which hold checks use, is not
+reported. Flops are the clock pins of the edge-triggered
 registers other than macros, and macros are the clock pins of the cells
 named ``fake*``. The reference pin is the one that the loaded constraints
 name. The run stops when it is not the first flop clock pin of
