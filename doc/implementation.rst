@@ -64,6 +64,10 @@ This takes the buffer, the directory ring and the held ring down to the formal
 sizes, so every array is built from flops and the unit stays under 40,000
 cells. You can set ``TGR_SIZE=small`` on any run.
 
+The detailed router needs about 12 GB for ``tgr_bucket`` and more than
+14 GB for ``tgr_alloc``. On a machine with 24 GB, run the detailed routing
+of two large units one after the other, or the kernel stops one of them.
+
 Synthesis settings
 ------------------
 
