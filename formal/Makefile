@@ -19,7 +19,7 @@ RESULTS := $(foreach p,$(PROPERTIES),$(BUILD)/$(p).result) $(BUILD)/sva_twins.re
 all:
 	@mkdir -p $(BUILD)
 	@rm -f $(RESULTS)
-	@echo "formal: $(words $(PROPERTIES)) sby tasks and the Verilator twins, logs in build/formal"
+	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES)) sby tasks and the Verilator twins, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(RESULTS) || true
 	@passed=0; failed=0; \
 	for result in $(RESULTS); do \
