@@ -203,25 +203,31 @@ Results
 Every task in ``make formal`` is a bounded model check from reset. A depth of
 ``N`` covers the reset cycle and the ``N - 1`` cycles after it. The run times
 below were measured by ``make formal`` with two jobs in parallel, on a shared
-machine. The whole run took 6 minutes 1 second.
+machine. The first column comes from an earlier run that took 6 minutes 1
+second. The second comes from a run of the present proofs while two layout
+runs loaded the machine to a load average of 8.5 to 11, and that run took 5
+minutes 34 seconds. The earlier run was made before ``tgr_alloc`` registered
+its hit-buffer requests and read data, so the columns differ in the design as
+well as in load. In the second run the twins reused the Verilator build of
+the run before it.
 
-================  =======  ===============  =========================  ======
-Property          Mode     Depth            Engine                     Time
-================  =======  ===============  =========================  ======
-conservation      bmc      12               smtbmc bitwuzla            176 s
-free_count        bmc      16               smtbmc bitwuzla            86 s
-single_alloc      bmc      17               smtbmc bitwuzla            166 s
-reuse             cover    14               smtbmc bitwuzla            76 s
-invariants        bmc      12               smtbmc bitwuzla            109 s
-sva_twins         sim      8 x 20,000       Verilator                  45 s
+================  =======  ===============  ================  =======  ======
+Property          Mode     Depth            Engine            Earlier  Loaded
+================  =======  ===============  ================  =======  ======
+conservation      bmc      12               smtbmc bitwuzla   176 s    120 s
+free_count        bmc      16               smtbmc bitwuzla   86 s     70 s
+single_alloc      bmc      17               smtbmc bitwuzla   166 s    89 s
+reuse             cover    14               smtbmc bitwuzla   76 s     58 s
+invariants        bmc      12               smtbmc bitwuzla   109 s    106 s
+sva_twins         sim      8 x 20,000       Verilator         45 s     2 s
                            cycles
-================  =======  ===============  =========================  ======
+================  =======  ===============  ================  =======  ======
 
-A later run of ``make formal``, with the trigger-path harness of this page
-and at a load average of 16 to 18, measured 326 s for conservation, 179 s
-for free_count, 242 s for single_alloc, 139 s for reuse and 266 s for the
-invariants. That run took 17 minutes 46 seconds and failed on a time-out of
-the trigger path (see its Results).
+A run of ``make formal`` at a load average of 16 to 18, also made before
+those changes to ``tgr_alloc``, measured 326 s for conservation, 179 s for
+free_count, 242 s for single_alloc, 139 s for reuse and 266 s for the
+invariants. Run times and time-outs, at the end of this page, compares these
+figures with the time-outs.
 
 The depths are bounded by solver time. The time per step roughly doubles
 beyond these depths, so one more step costs several minutes. The watched
@@ -242,12 +248,16 @@ from the design in every run, so a unit that adds a cycle of latency on the
 way of an entry moves it without an edit. The run fails if the cover is not
 reached, or if the proof ends with any status but PASS, a time-out of 30
 minutes included. It prints one line with the result, the depth, the reuse
-step, the engine and the time.
+step, the engine and the time. The same target also runs the full-depth
+trigger-path tasks (see Trigger path), two proofs at a time, and ends with
+the count of passed and failed proofs.
 
 The task is not part of ``make formal``, because it alone takes longer than
 the ten minutes that the whole run may take. The figures below were measured
 by ``make formal-deep`` on a shared machine with a load average of about 13.
-The cover search took another 133 s, so the whole target took 647 s.
+The cover search took another 133 s, so the whole target took 647 s. A later
+run on the present design, at a load average of 8.1 to 12.5, took 54 s for
+the search and 218 s for the proof (see Run times and time-outs).
 
 =================  ====  =====  ===============  ==========  ======
 Property           Mode  Depth  Engine           Reuse step  Time
@@ -548,41 +558,51 @@ Results
 ``decide_order`` is proved by 1-induction, so it holds at every depth.
 ``header_order`` and ``trailer_bound`` are bounded model checks from reset,
 and a depth of ``N`` again covers the reset cycle and the ``N - 1`` cycles
-after it. The run times below were measured by ``make formal`` with two jobs
-in parallel, together with the list-path tasks, on a shared machine. The
-first column comes from a run before the full-queue bound was added, and the
-second from a run with the harness as committed with this page, at a load
-average of 16 to 18. The model of ``decide_order`` and ``header_order`` is
-the same in both. The twins' time includes the Verilator build. In the
-second column it was measured by the same make rule run on its own, after
-its build folder was removed.
+after it. ``make formal`` checks header order to depth 28. ``make
+formal-deep`` checks it to depth 32 (task ``header_order_deep``) and runs
+``trailer_bound`` at depth 44. Both tasks used to run in ``make formal`` at
+these depths. The depth of header order was cut and the trailer task moved
+because at full depth each took more than a third of its time-out, and
+``header_order`` reached it on a heavily loaded machine (see Run times and
+time-outs).
 
-=============  =====  ============  ===============  ======  =============
-Property       Mode   Depth         Engine           Before  This harness
-=============  =====  ============  ===============  ======  =============
-decide_order   prove  1             smtbmc yices     7 s     11 s
-header_order   bmc    32            abc bmc3         285 s   time-out at
-                                                             540 s
-trailer_bound  bmc    44            abc bmc3         204 s   379 s
-trig_twins     sim    8 (+ 4 fill)  Verilator        27 s    59 s
-                      x 20,000
-                      cycles
-=============  =====  ============  ===============  ======  =============
+The run times below were measured by ``make formal`` and ``make
+formal-deep``, each with two jobs in parallel, on a shared machine while two
+layout runs loaded it. The load average was 8.5 to 11 during ``make formal``
+and 8.1 to 12.5 during ``make formal-deep``. The twins reused the
+Verilator build of the run before, in which they took 32 s with the build.
 
-The second run failed, because ``header_order`` had finished step 30 when
-it reached its time-out of 540 s. The whole run took 17 minutes 46 seconds.
+=================  =====  ============  ===============  ================  ======
+Property           Mode   Depth         Engine           Target            Time
+=================  =====  ============  ===============  ================  ======
+decide_order       prove  1             smtbmc yices     make formal       6 s
+header_order       bmc    28            smtbmc bitwuzla  make formal       148 s
+trig_twins         sim    8 (+ 4 fill)  Verilator        make formal       1 s
+                          x 20,000
+                          cycles
+header_order_deep  bmc    32            smtbmc bitwuzla  make formal-deep  226 s
+trailer_bound      bmc    44            abc bmc3         make formal-deep  213 s
+=================  =====  ============  ===============  ================  ======
 
-With strobes 12 cycles apart, depth 32 covers the triggers of the first
-three strobes. The first served header can be taken in cycle 26 (BCR in
-cycle 1, TRIG in cycle 13, LATENCY and WINDOW 1), so depth 44 checks the
-16-cycle bound for every served header taken up to cycle 27. The same run
-with the bound set to 5 cycles fails in cycle 31, which shows that the check
-is reached. The 80-cycle bound cannot fail before cycle 106, so within depth
-44 only the twins check it. In the fill seeds of the twins, the message
-queue is full in 854 to 1,179 of the 20,000 cycles, the longest trailer
-comes 37 cycles after its header, and the longest one whose rows never
-waited comes after 13 cycles. Each further step costs close to a minute,
-which keeps both depths inside the ten minutes allowed for a task.
+Strobes are at least 12 cycles apart, so the first three can come in cycles
+1, 13 and 25. The first header can be taken in cycle 6 and the second in
+cycle 18, as a cover on the header take showed in a copy of the harness run
+outside the make targets. The first served header can be taken in cycle 26
+(BCR in cycle 1, TRIG in cycle 13, LATENCY and WINDOW 1). Depth 28 checks
+every header taken up to cycle 27, the first served one included, and depth
+32 extends this to cycle 31.
+
+Depth 44 checks the 16-cycle bound for every served header taken up to cycle
+27. The same run with the bound set to 5 cycles fails in cycle 31, which
+shows that the check is reached. Because no served header is taken before
+cycle 26, the 16-cycle bound cannot fail before cycle 42, and a depth below
+43 would not check it at all. ``trailer_bound`` was therefore moved whole to
+``make formal-deep`` rather than cut, and in ``make formal`` both trailer
+bounds are checked by the twins alone. The 80-cycle bound cannot fail before
+cycle 106, so within depth 44 only the twins check it. In the fill seeds of
+the twins, the message queue is full in 854 to 1,179 of the 20,000 cycles,
+the longest trailer comes 37 cycles after its header, and the longest one
+whose rows never waited comes after 13 cycles.
 
 Both bounded properties were attempted unbounded twice. ``abc pdr`` ran for
 nine minutes on each, before the invariants were written, without
@@ -627,3 +647,85 @@ Left out
 - Back-pressure of the ingress on the close channel, LATENCY above 4, a core
   reset after the first cycle, and strobe spacing other than at least 12
   cycles.
+
+Run times and time-outs
+-----------------------
+
+A task that reaches its time-out fails. The time-out is 480 s for the
+list-path tasks and 540 s for the trigger-path tasks of ``make formal``, and
+30 minutes for the proofs of ``make formal-deep`` (its reuse search keeps
+480 s). Each task of ``make formal`` should take no more than about a third
+of its time-out when it runs on a lightly loaded machine, so that a loaded
+CI machine still finishes it.
+No lightly loaded machine was at hand for the figures of this section, so
+every one of them was measured under load, which can only lengthen a run.
+
+With ``abc bmc3`` at depth 32, ``header_order`` took 285 s on a lightly
+loaded machine, and it reached its time-out after step 30 in a run of ``make
+formal`` at a load average of 16 to 18. ``trailer_bound`` at depth 44 took
+204 s and 379 s in the same two runs. The table below compares ``make
+formal`` before and after the trigger-path tasks were changed, on this
+machine with two layout runs. The first run took 8 minutes 12 seconds at a
+load average of 6 to 15.6, which rose to about 15 while the trigger-path
+tasks ran. The second took 5 minutes 34 seconds at 8.5 to 11.
+
+=============  =====  ===============  ========  =========  =========
+Task           Depth  Engine           Time-out  Before     After
+=============  =====  ===============  ========  =========  =========
+conservation   12     smtbmc bitwuzla  480 s     110 s      120 s
+free_count     16     smtbmc bitwuzla  480 s     66 s       70 s
+single_alloc   17     smtbmc bitwuzla  480 s     75 s       89 s
+reuse          14     smtbmc bitwuzla  480 s     50 s       58 s
+invariants     12     smtbmc bitwuzla  480 s     92 s       106 s
+decide_order   1      smtbmc yices     540 s     5 s        6 s
+header_order   32     abc bmc3         540 s     291 s      moved
+header_order   28     smtbmc bitwuzla  540 s                148 s
+trailer_bound  44     abc bmc3         540 s     227 s      moved
+=============  =====  ===============  ========  =========  =========
+
+The engines were compared by running ``sby`` on ``trigpath.sby`` with the
+engine line of the task replaced, two tasks at a time, at a load average of
+4 to 12. Runs that had fallen well behind the fastest engine were stopped,
+so they have no result. Every time is counted from the start of the task.
+
+=============  =====  ================  ==================  ======  =========
+Task           Depth  Engine            Last step finished  Time    Result
+=============  =====  ================  ==================  ======  =========
+header_order   32     smtbmc bitwuzla   31                  225 s,  PASS
+                                                            208 s
+header_order   32     abc bmc3          31                  268 s   PASS
+header_order   32     smtbmc yices      27 after 255 s      294 s   stopped
+header_order   32     smtbmc boolector  21 after 147 s      169 s   stopped
+header_order   32     btor btormc       12 after 161 s      190 s   stopped
+trailer_bound  44     abc bmc3          43                  223 s   PASS
+trailer_bound  44     smtbmc bitwuzla   43                  303 s   PASS
+trailer_bound  44     smtbmc yices      36 after 246 s      247 s   stopped
+=============  =====  ================  ==================  ======  =========
+
+Bitwuzla was the fastest engine on ``header_order``, but at depth 32 it still
+took more than 180 s, a third of the time-out. Depth 28 took 148 s in
+``make formal`` at a load average of 8.5 to 11, so the task was cut to that
+depth, and depth 32 runs in ``make formal-deep``. On ``trailer_bound`` no
+engine finished within 180 s, and no depth below 43 checks the bound, so
+the task runs only in ``make formal-deep``, with ``abc bmc3``.
+
+``make formal-deep`` took 7 minutes 19 seconds at a load average of 8.1 to
+12.5, right after the second run of ``make formal`` above. The time of
+``conservation_deep`` includes its reuse search, which took 54 s.
+
+=================  =====  ===============  ========  ======
+Task               Depth  Engine           Time-out  Time
+=================  =====  ===============  ========  ======
+conservation_deep  13     smtbmc bitwuzla  1,800 s   273 s
+header_order_deep  32     smtbmc bitwuzla  1,800 s   226 s
+trailer_bound      44     abc bmc3         1,800 s   213 s
+=================  =====  ===============  ========  ======
+
+The list-path tasks keep their depths and engine, because each took at most
+a quarter of its time-out in both runs above. Other engines were not tried
+on them, except on ``conservation_deep``, where bitwuzla was the fastest (see
+Conservation to the first reuse). The closest to its time-out is
+``conservation``, which took 326 s of its 480 s at a load average of 16 to
+18 on the design before the last changes to ``tgr_alloc``. ``make formal``
+has not been run at that load since.
+

@@ -89,7 +89,8 @@ clean:
 
 # Trigger-path proofs and their simulation twin
 
-TRIG_PROPERTIES := decide_order header_order trailer_bound
+TRIG_PROPERTIES := decide_order header_order
+TRIG_DEEP_PROPERTIES := header_order_deep trailer_bound
 TRIG_SIM_DIR := $(BUILD)/trig_sim
 TRIG_FILL_SEEDS := 1 2 3 4
 TRIG_SOURCES := trigpath.sby trigpath.f tgr_formal_trigpath.sv $(wildcard $(ROOT)/rtl/*.sv) \
@@ -99,7 +100,8 @@ TRIG_RESULTS := $(foreach p,$(TRIG_PROPERTIES),$(BUILD)/trig_$(p).result) \
 RESULTS += $(TRIG_RESULTS)
 
 # Prove one trigger-path property
-$(foreach p,$(TRIG_PROPERTIES),$(BUILD)/trig_$(p).result): $(BUILD)/trig_%.result: $(TRIG_SOURCES)
+$(foreach p,$(TRIG_PROPERTIES) $(TRIG_DEEP_PROPERTIES),$(BUILD)/trig_$(p).result): \
+  $(BUILD)/trig_%.result: $(TRIG_SOURCES)
 	@mkdir -p $(BUILD)
 	@echo "formal: starting trig_$*"
 	@start=$$(date +%s); \
@@ -155,26 +157,32 @@ $(BUILD)/trig_twins.result: $(TRIG_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_trig
 	  echo "FAIL  trig_twins  $$detail, failing seeds$$failed, see build/formal/trig_sim" > $@; \
 	fi
 
-# Deep conservation proof, run by make deep only
+# Deep proofs, run by make deep only
 
 REUSE_SEARCH := 24
 DEEP_RESULT := $(BUILD)/conservation_deep.result
+DEEP_RESULTS := $(DEEP_RESULT) $(foreach p,$(TRIG_DEEP_PROPERTIES),$(BUILD)/trig_$(p).result)
 
 .PHONY: deep
 
-# Prove conservation to the first reuse, then report
+# Run every deep proof, then count results
 deep:
 	@mkdir -p $(BUILD)
-	@rm -f $(DEEP_RESULT)
-	@echo "formal: conservation to the first reuse of the watched entry, logs in build/formal"
-	@$(MAKE) --no-print-directory $(DEEP_RESULT) || true
-	@if [ -f $(DEEP_RESULT) ]; then \
-	  line=$$(cat $(DEEP_RESULT)); \
-	else \
-	  line="FAIL  conservation_deep  no result"; \
-	fi; \
-	echo "formal: $$line"; \
-	case "$$line" in PASS*) ;; *) exit 1;; esac
+	@rm -f $(DEEP_RESULTS)
+	@echo "formal: $(words $(DEEP_RESULTS)) deep proofs, logs in build/formal"
+	@$(MAKE) --no-print-directory -k -j2 $(DEEP_RESULTS) || true
+	@passed=0; failed=0; \
+	for result in $(DEEP_RESULTS); do \
+	  if [ -f $$result ]; then \
+	    line=$$(cat $$result); \
+	  else \
+	    line="FAIL  $$(basename $$result .result)  no result"; \
+	  fi; \
+	  echo "formal: $$line"; \
+	  case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 # Find the reuse depth by the cover, then prove conservation that deep
 # The depth follows the design, so a change of unit latency moves it

@@ -1,26 +1,34 @@
 [tasks]
 decide_order
 header_order
+header_order_deep
 trailer_bound
 
 [options]
 decide_order: mode prove
 decide_order: depth 1
 header_order: mode bmc
-header_order: depth 32
+header_order: depth 28
+header_order_deep: mode bmc
+header_order_deep: depth 32
 trailer_bound: mode bmc
 trailer_bound: depth 44
 multiclock off
-timeout 540
+decide_order: timeout 540
+header_order: timeout 540
+header_order_deep: timeout 1800
+trailer_bound: timeout 1800
 
 [engines]
 decide_order: smtbmc yices
-header_order: abc bmc3
+header_order: smtbmc bitwuzla
+header_order_deep: smtbmc bitwuzla
 trailer_bound: abc bmc3
 
 [script]
 decide_order: read_slang -D TGR_SMALL -D FORMAL -D CHECK_DECIDE -f trigpath.f --top tgr_formal_trigpath
 header_order: read_slang -D TGR_SMALL -D FORMAL -D CHECK_HEADER -f trigpath.f --top tgr_formal_trigpath
+header_order_deep: read_slang -D TGR_SMALL -D FORMAL -D CHECK_HEADER -f trigpath.f --top tgr_formal_trigpath
 trailer_bound: read_slang -D TGR_SMALL -D FORMAL -D CHECK_TRAILER -f trigpath.f --top tgr_formal_trigpath
 prep -top tgr_formal_trigpath
 flatten

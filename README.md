@@ -82,8 +82,8 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
-| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, and trigger-order and trailer-time proofs of the trigger path | yes |
-| `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover | no |
+| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, and the simulation twins of every property | yes |
+| `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles and the trailer bounds to 44 cycles | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
 | `make synth` | synthesis of the full design on ASAP7 and its timing before placement | no |
@@ -132,10 +132,14 @@ without routed reports of `tgr_bucket` and `tgr_alloc`.
 The list-path proofs of `make formal` are bounded at depths 12 to 17 cycles,
 including the induction invariants at 12, and `make formal-deep` proves
 conservation to 13 cycles, the first reuse of an entry. On the trigger path,
-the order of decisions is proved by induction, unbounded, while the order of
-headers is bounded at 32 cycles and the 16-cycle trailer bound, which needs
-room in the walk message queue, at 44 cycles. The 80-cycle trailer bound with
-a full queue is checked in simulation only. The two Murphi models of
+the order of decisions is proved by induction, unbounded. The order of
+headers is proved to 28 cycles in `make formal` and to 32 cycles in
+`make formal-deep`. The 16-cycle trailer bound, which needs room in the walk
+message queue, is proved to 44 cycles in `make formal-deep` only, because a
+shorter proof cannot reach it and at 44 cycles it takes more than a third of
+its time-out. In `make formal` both trailer bounds are checked by the
+simulation twins. The 80-cycle trailer bound with a full queue is checked in
+simulation only. The two Murphi models of
 `make model` explore about 2.5 million and 1.0 million states. The details
 are in [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
 The synthesis figures are taken before placement, without wire loads, and
@@ -149,8 +153,8 @@ The synthesis figures are taken before placement, without wire loads, and
 | Units laid out with earlier flow settings or RTL | `tgr_enc`, `tgr_expire` and `tgr_evb` were laid out with input hold timed from the ideal edge, before `CTS_BUF_DISTANCE`, the 5 um macro halo and the detailed placement range were set. `tgr_trig` was laid out with the present constraints and clock-tree spacing but the 2 um halo, and `tgr_walk` the same, before the two data-read stages of its engine were added. None has been laid out again. The halo and the placement range act only near macros, and only `tgr_expire` of these units has any. |
 | Unit-boundary check fails | `make -C syn boundary` needs the routed port reports of all ten units. `tgr_bucket` and `tgr_alloc` have none, and the figures of the other units come from the runs listed in doc/implementation.rst. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles in `make formal` and to 13 cycles, the first reuse of an entry, in `make formal-deep`, and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
-| Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive, so they are proved to 32 and 44 cycles. |
-| `make formal` fails on a heavily loaded machine | At a load average of 16 to 18 on the eight cores, the run took 17 minutes 46 seconds, and `header_order` reached its 540 s time-out after step 30, where it took 285 s on a lighter load. Its model is unchanged, and a time-out counts as a failure. |
-| Trailer bound with a full walk message queue is checked in simulation only | The 16-cycle bound holds only for events whose rows never waited for the walk message queue. With the queue full, the trigger-path twins of `make formal` measure up to 37 cycles from header to trailer. The bound derived for that case, 80 cycles, is asserted in the trailer task too, but it cannot fail within the proof depth of 44 cycles, so only the twins check it. |
+| Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
+| `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | With header order at 28 cycles and the trailer task in `make formal-deep`, the slowest tasks of `make formal` took 148 s of 540 s (`header_order`) and 120 s of 480 s (`conservation`) at a load average of 8.5 to 11. At 16 to 18, before that change and before the last changes to `tgr_alloc`, `conservation` took 326 s of its 480 s, so the list path is now the part of the run closest to a time-out. A time-out counts as a failure. |
+| Trailer bound with a full walk message queue is checked in simulation only | The 16-cycle bound holds only for events whose rows never waited for the walk message queue. With the queue full, the trigger-path twins of `make formal` measure up to 37 cycles from header to trailer. The bound derived for that case, 80 cycles, is asserted in the trailer task of `make formal-deep` too, but it cannot fail within the proof depth of 44 cycles, so only the twins check it. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
