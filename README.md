@@ -89,8 +89,8 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make synth` | synthesis of the full design on ASAP7 and its timing before placement | no |
 | `make pnr` | the flow unit by unit to a routed layout | no |
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and
-bitwuzla on `PATH`, and for `make synth` the OpenROAD flow scripts in
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
+bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
 `FLOW_HOME`.
 
 ## Release status
