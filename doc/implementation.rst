@@ -212,6 +212,15 @@ within 50 ps of one another. This inter-unit skew allowance is used twice:
   time of its flops and the skew of its own tree, so each part of a
   connection's hold is counted once.
 
+A path from an input straight to an output of one unit is held to both
+figures, so it must take at least 50 ps. In the assembled top only the
+driver at the start of such a chain and the load at its end can differ in
+their reference clocks, by at most 50 ps, so the chain needs no minimum
+delay of its own. The unit constraints are pessimistic by up to 50 ps on
+these paths, and hold repair pays for it with buffers. Such a path leaves
+hold repair with little or no margin, and routing can then take a few
+picoseconds from it (see ``tgr_csr`` under Layout of units).
+
 This requirement is checked only when ``tgr_top`` is laid out, which has not
 been done.
 
