@@ -65,6 +65,13 @@ export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 # and hold repair ran out of buffers.
 export CTS_BUF_DISTANCE = 30
 
+# Repair hold with a margin
+# Hold is repaired after clock-tree synthesis and after global routing on
+# estimated wires, and never after detailed routing. Repaired to 0 ps, the
+# routed wires left -3.3 ps at an input flop of tgr_bucket and -1.4 ps on an
+# input to output path of tgr_csr.
+export HOLD_SLACK_MARGIN = 20
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
