@@ -126,7 +126,7 @@ without routed reports of `tgr_bucket` and `tgr_alloc`.
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+396.5 ps after gate sizing), 169,014 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the shipped flow settings, `tgr_ingress` (setup +159.5 ps WC, hold +2.0 ps BC, no hold buffer, 23.2 ps clock skew at BC) `tgr_lane` (+520.2 ps, +12.9 ps, no hold buffer, 9.0 ps) and `tgr_csr` (+491.6 ps, +7.4 ps, no hold buffer, 14.1 ps) close with 0 router violations. `tgr_enc`, `tgr_trig`, `tgr_expire`, `tgr_evb` and `tgr_walk` close from earlier runs (setup +419.4 ps or more, hold +12.8 ps or more). `tgr_bucket` and `tgr_alloc` do not (see known issues) | `make pnr PNR_UNITS=...` |
-| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), with the testbench before the calibration wait of its drain, which smoke does not reach, and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 and 100 of seeds 401 to 500 pass on the RTL and testbench as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 cycles,
