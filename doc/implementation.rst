@@ -683,13 +683,12 @@ Worst setup slack after sizing       +396.5 ps                ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
-Smoke test on the netlist            not run on this          ``make -C syn
-                                     netlist                  gl-test``
+Smoke test on the netlist            passed on seeds 1 to 3   ``make -C syn
+                                                              gl-test``
 ===================================  =======================  ==================
 
-The smoke test last passed on the netlist of an earlier RTL, before the
-close ready register and the hit-buffer registers, with 3,756 checks. Its
-build on the present netlist was started and stopped unfinished.
+The synthesis figures above were measured again on the RTL as committed
+with this document and are unchanged.
 
 The figures are taken before placement, so nets carry no wire load and no
 buffers other than those synthesis inserted. ``repair_design`` on the unplaced
@@ -903,8 +902,11 @@ The build takes about 25 minutes with three jobs, most of it in Verilator,
 and the smoke test itself runs in under two seconds.
 
 The smoke test passed on the netlist of the RTL as committed with this
-document, with seed 1 (3,756 checks, 30 events served and one skipped, 366
-hits). Seeds 2, 3 and 4 were run on an earlier netlist only. The
+document, with ``SEED="1 2 3"`` (3,756, 3,763 and 3,735 checks). The build
+took 1,143 s with three jobs while layout runs shared the machine. The
+testbench of that run predates the calibration wait of the end-of-test
+drain, which the smoke test does not reach, and the run was not repeated
+with the present testbench. The
 single_error, link_error, link_error_data, group_empty, flist_error,
 flist_phantom, scrub and mixed tests cannot run on the netlist, because they
 write into the link RAM array or into copy 0 of LATENCY, and neither exists as
