@@ -660,6 +660,13 @@ reports of the other units were not kept, so the chains into
 ``tgr_evb`` back to ``tgr_trig`` failed by 9.2 ps before the descriptor skid
 buffer was added.
 
+Every figure above was taken with the ports timed from the ideal edge. With
+the present constraints, ``make -C syn boundary`` reads the committed
+reports of ``tgr_bucket``, ``tgr_enc``, ``tgr_lane`` and ``tgr_csr``. The 16
+chains that lie between these units and the ports of ``tgr_top`` fit, the
+tightest at +542.3 ps (``i_rst_n`` through ``tgr_lane`` to
+``tgr_csr.i_svc_ready``), and the other 73 fail on missing reports.
+
 Results
 -------
 
@@ -740,134 +747,129 @@ that stage, with an ideal clock.
 Layout of units
 ~~~~~~~~~~~~~~~
 
-Each unit is laid out alone at full size with ``make pnr PNR_UNITS=<unit>``
-and ``NUM_CORES`` of 2 to 4, one unit per call. Cells are the placed
-standard cells, tap cells and buffers included and fill cells excluded.
-Router violations are the count left by the detailed router after its last
-iteration. The slack figures, the hold buffers (cells named ``hold*``) and
-the clock skew are measured by ``make -C syn pnr-sta``, which ``make pnr``
-calls on each unit, with the extracted parasitics and a propagated clock,
-and the other figures by ``make pnr``. The skew is the hold skew that
-OpenSTA reports at BC. The units below passed:
+Each unit is laid out alone at full size with ``make pnr PNR_UNITS=<unit>``,
+one unit per call with ``NUM_CORES=4``, from the RTL, ``syn/config.mk`` and
+``syn/constraint.sdc`` as committed with this document. The port report of
+every unit that passed is committed as ``syn/ports/<unit>.rpt`` with the
+fingerprint of those files. Cells are the placed standard cells, tap cells
+and buffers included and fill cells excluded, and macros and core area are
+taken from the flow's final metrics. Router violations are the count left by
+the detailed router after its last iteration. These figures come from
+``make pnr``. The slack figures, the hold buffers (cells named ``hold*``),
+the clock latency of the reference flop at WC and the clock skew at BC, the
+hold skew that OpenSTA reports, come from ``make -C syn pnr-sta``, which
+``make pnr`` calls on each unit, with the extracted parasitics and a
+propagated clock.
 
-===========  ======  ======  ==========  ==========  =========  ========  ===========  ========  =======  ========
-Unit         Cells   Macros  Core area   Router      Setup WC   Hold WC   Setup BC     Hold BC   Hold     Skew BC
-                                         violations                                              buffers
-===========  ======  ======  ==========  ==========  =========  ========  ===========  ========  =======  ========
-tgr_ingress  23,305  0       7,710 um2   0           +159.5 ps  +18.5 ps  +674.0 ps    +2.0 ps   0        23.2 ps
-tgr_lane     1,676   0       517 um2     0           +520.2 ps  +36.5 ps  +696.5 ps    +12.9 ps  0        9.0 ps
-tgr_csr      5,602   0       1,785 um2   0           +491.6 ps  +21.6 ps  +660.4 ps    +7.4 ps   0        14.1 ps
-tgr_trig     27,700  0       9,354 um2   0           +419.4 ps  +52.2 ps  +957.1 ps    +13.6 ps  0        --
-tgr_walk     33,273  0       10,879 um2  0           +479.1 ps  +45.8 ps  +752.5 ps    +12.8 ps  0        --
-tgr_enc      6,203   0       1,968 um2   0           +752.1 ps  +20.7 ps  +1,100.9 ps  +47.7 ps  --       --
-tgr_expire   20,822  4       9,012 um2   0           +610.1 ps  +50.3 ps  +756.1 ps    +37.2 ps  --       --
-tgr_evb      23,476  0       8,142 um2   0           +510.3 ps  +38.3 ps  +685.6 ps    +49.8 ps  --       --
-===========  ======  ======  ==========  ==========  =========  ========  ===========  ========  =======  ========
+===========  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  =======  ============
+Unit         Cells   Macros  Core area   Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC  Result
+===========  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  =======  ============
+tgr_ingress  --      --      --          --                 --         --        --           --        --            --                    --       not laid out
+tgr_alloc    --      --      --          --                 --         --        --           --        --            --                    --       not laid out
+tgr_bucket   45,513  60      49,293 um2  0                  +197.1 ps  +27.7 ps  +622.2 ps    +9.1 ps   1,114         416.3 ps              74.7 ps  passed
+tgr_expire   --      --      --          --                 --         --        --           --        --            --                    --       not laid out
+tgr_trig     --      --      --          --                 --         --        --           --        --            --                    --       not laid out
+tgr_walk     --      --      --          --                 --         --        --           --        --            --                    --       not laid out
+tgr_evb      --      --      --          --                 --         --        --           --        --            --                    --       not laid out
+tgr_enc      6,303   0       1,968 um2   0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps  passed
+tgr_lane     1,765   0       517 um2     0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps   passed
+tgr_csr      5,679   0       1,785 um2   0                  +451.3 ps  +40.9 ps  +652.0 ps    +13.4 ps  77            152.3 ps              14.1 ps  passed
+===========  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  =======  ============
 
-A dash marks a figure that the run did not record. ``tgr_ingress``,
-``tgr_lane`` and ``tgr_csr`` were laid out from the RTL as committed, ``tgr_ingress`` with its
-close ready register, and with the shipped ``syn/config.mk`` and
-``syn/constraint.sdc``. The detailed router left
-7,055 violations after its first iteration and none after its eighth.
-``tgr_trig`` and ``tgr_walk`` were laid out with the present constraints and
-clock-tree spacing but the 2 um macro halo and the default detailed placement
-range, which act only near macros, and neither unit has any. Their RTL is
-the RTL as committed, except that ``tgr_walk`` was laid out before its engine
-gained the two data-read stages that follow the hit-buffer request and read
-data registers of ``tgr_alloc``. For these two units the hold-buffer count is
-that of clock-tree synthesis, which inserted none. ``tgr_enc``, ``tgr_expire`` and
-``tgr_evb`` were laid out from the RTL as committed, but with input hold timed
-from the ideal edge (see Constraints), before the clock-tree spacing, the
-macro halo and the placement range were set. That hold constraint asks more
-of every input path than the present one, and setup is timed the same way
-in both. They have not been laid out again with the shipped flow settings.
+Every unit that passed has a positive setup and hold slack at both corners
+and no router violation. The reference latency is the clock arrival at the
+reference flop of the unit at WC, which the top-level tree must match
+across units within 50 ps (see Constraints).
 
-Two units do not close. Their runs are listed below, and the release waits
-for them.
+Runs before the hold margin
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``tgr_bucket``
-   Two earlier runs failed, first in detailed placement on cells in single
-   rows between macros (fixed by ``MACRO_ROWS_HALO_X/Y``), then in hold
-   repair after clock-tree synthesis at the flow's buffer limit (5,399
-   buffers, -299.9 ps left), with input hold timed from the ideal edge and
-   the default clock-tree buffer spacing.
+The first runs under the present port constraints had no hold margin in
+repair. They were laid out with ``make pnr`` from the same RTL and SDC, and
+their routed figures, from ``make -C syn pnr-sta``, were:
 
-   The third run used the present constraints, ``CTS_BUF_DISTANCE = 30`` and
-   the 2 um macro halo of that time. Placement passed, and hold repair after
-   clock-tree synthesis inserted 571 hold buffers and left -10.6 ps at BC, so
-   hold no longer runs out of buffers. Setup failed instead. After repair the
-   worst setup slack was -149.7 ps at WC, on 31 endpoints, every one an
-   output of the link read (``o_lnk_next``, ``o_lnk_single`` and
-   ``o_lnk_double``). The run was stopped before routing, because routing
-   cannot recover this. The worst path starts at the clock pin of a link RAM
-   macro, which the clock reaches 510 ps after the port at WC. The macro
-   adds 218 ps, the word select over 33 tiles 470 ps with its wire, and the
-   SECDED decoder and the response flag about 410 ps, against an output
-   budget of 1,458 ps from the ideal edge. The clock skew at BC was 236.9 ps,
-   from a read-page flop of the link RAM to the clock pin of a macro at the
-   far end of its column.
+============  ==========  =========  ========  ===========  ========  =======  ============================
+Unit          Router      Setup WC   Hold WC   Setup BC     Hold BC   Hold     Worst hold path
+              violations                                              buffers
+============  ==========  =========  ========  ===========  ========  =======  ============================
+tgr_lane      0           +522.0 ps  +37.0 ps  +697.5 ps    +1.7 ps   1        passed
+tgr_enc       0           +882.9 ps  +35.9 ps  +1,174.4 ps  +14.4 ps  0        passed
+tgr_csr       0           +446.2 ps  +12.0 ps  +649.3 ps    -1.4 ps   4        ``i_psel`` to ``o_pslverr``
+tgr_bucket    0           +185.6 ps  -3.3 ps   +615.0 ps    -1.7 ps   532      ``i_op`` to a list register
+============  ==========  =========  ========  ===========  ========  =======  ============================
 
-   The link read is the pointer chase of the walk and the prefetch, which
-   must take one link a cycle, so it cannot gain a register in
-   ``tgr_bucket`` without a second read in flight per chain in
-   ``tgr_walk`` and ``tgr_alloc``. The change that fits the present budgets
-   is to send the raw code word and let ``tgr_alloc`` and ``tgr_walk`` decode
-   it, which moves about 410 ps of logic from the output of ``tgr_bucket``
-   to inputs that have the whole clock insertion delay of their own unit in
-   hand. It was not made here, because it changes three units that would all
-   have to be laid out again. The best figures of ``tgr_bucket`` are the
-   -149.7 ps setup slack at WC and -10.6 ps hold slack at BC after clock-tree
-   synthesis of the third run.
+Both misses were left by the routed wires on paths that hold repair had
+taken to 0 ps on estimated wires. The path in ``tgr_csr`` runs from an input
+straight to an output, which the unit constraints hold to 50 ps (see
+Constraints). In ``tgr_bucket`` the clock of the capturing flop arrives
+6.5 ps after that of the reference flop at WC, and the flop's hold time is
+21.7 ps. Setup in ``tgr_bucket`` closed with room: the link read outputs,
+which failed by 149.7 ps when outputs were timed from the ideal edge, had
++185.6 ps at WC, with the link RAM macros clocked 341 to 397 ps and the
+reference flop 415 ps after the port. ``HOLD_SLACK_MARGIN = 20`` was then
+set in ``syn/config.mk``, and every unit was laid out again.
 
-   The macro options of the clock-tree command were tried on the placed
-   block of this run, each time through clock-tree synthesis and parasitic
-   estimation without repair, which is not a layout run:
+``tgr_alloc`` had no routed result before the hold margin. Its first run was
+stopped by the kernel in detailed routing, when it ran beside the detailed
+routing of ``tgr_bucket`` and both needed more than the 24 GB of the
+machine. Its detailed routing was started again from global routing and
+stopped for the run with the hold margin. After global routing the worst
+setup slack was +12.7 ps at WC, on the path from ``i_rd_entry`` through the
+bank conflict check to ``o_rd_grant``.
 
-   ============================================  =========  =========  ==========  =============
-   Options added to the flow's defaults          Macro pin  Flop pin   Worst hold  Hold TNS
-                                                 at BC      at BC      at BC       at BC
-   ============================================  =========  =========  ==========  =============
-   none (``CTS_BUF_DISTANCE = 30``)              330.3 ps   317.4 ps   -36.4 ps    -2,689 ps
-   ``-balance_levels``                           330.3 ps   317.4 ps   -36.4 ps    -2,689 ps
-   ``-macro_clustering_size 2``, 30 um           331.6 ps   316.4 ps   -87.9 ps    -6,299 ps
-   ``-macro_clustering_size 1``, 20 um           crashed    crashed    crashed     crashed
-   ============================================  =========  =========  ==========  =============
+``tgr_alloc`` with the hold margin needed 2,344 hold buffers after
+clock-tree synthesis and 79 more after global routing, and its worst setup
+slack after global routing was +11.1 ps at WC on the same path. Its
+detailed routing had not finished when these figures were recorded, so it
+has no routed result and no committed port report.
 
-   The latencies are the means over the 120 macro clock pins and the 2,944
-   flop clock pins. With the 30 um spacing the macro pins are already
-   balanced with the flops on average, and the macro hold time of 50 ps is
-   what the repair has to cover, so no macro option is used.
+Units not laid out under the present constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``tgr_alloc``
-   Two earlier runs stopped in hold repair after clock-tree synthesis at the
-   buffer limit (5,201 and 5,204 buffers, -795.9 ps and -114.8 ps left), and
-   the worst setup slack after placement was -120.8 ps, from ``i_rd_entry``
-   through the bank conflict check to a macro's chip enable. The RAM
-   requests of every group are now registered (see Changes to the RTL), so
-   every pin of the hit-buffer macros is driven from flops.
+``tgr_ingress``, ``tgr_trig``, ``tgr_walk``, ``tgr_evb`` and ``tgr_expire``
+have not been laid out with the port budgets measured from the reference
+flop or with the hold margin, so they have no committed port report. Their
+last routed runs timed every port from the ideal edge, which credited their
+inputs with the whole insertion delay of their own tree, so those figures
+no longer count. All five closed then with 0 router violations, with setup
+slack from +159.5 ps (``tgr_ingress``) to +610.1 ps (``tgr_expire``) at WC
+and hold slack from +2.0 ps to +49.8 ps at BC.
 
-   In the third run, detailed placement failed on 139 buffers that
-   placement repair had put over the macro field, with the 2 um macro halo.
-   Detailed placement of the same placement with a search range of 60 um
-   left 22, and the halo was then raised to 5 um (see Synthesis settings).
-   The fourth run placed, and hold repair after clock-tree synthesis needed 368 buffers and
-   left -1.9 ps at BC. Setup failed by -566.8 ps at WC on 266 endpoints, all
-   on ``o_rd_data``. The clock tree of the 64 macros had an average sink wire
-   of 569 um, against 267 um for the flops, and the clock reached the flops
-   up to 899 ps after the port at WC, because the flow delays the register
-   tree to match the macro tree. The clock skew at BC was 238.8 ps. The
-   run was stopped before routing, and the record read from the banks is
-   now registered before it leaves the unit, which adds one cycle to the
-   walk's data read.
+Earlier runs of the macro units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-   The fifth run has the read data register and the 5 um halo. Placement
-   passed, and after clock-tree synthesis and repair the worst setup slack
-   was +1.8 ps at WC and the worst hold slack 0.0 ps at BC, with 564 hold
-   buffers. The clock tree of the macros again had an average sink wire of
-   568 um, against 257 um for the flops, and the clock skew at BC was
-   186.7 ps, from a macro to the read data register. No routed result of this run is recorded,
-   so it does not count as closed. Its +1.8 ps of setup slack leaves no
-   room for the routed wires.
+Before the present constraints, ``tgr_bucket`` failed first in detailed
+placement on cells in single rows between macros (fixed by
+``MACRO_ROWS_HALO_X/Y``), then in hold repair at the flow's buffer limit with
+input hold timed from the ideal edge (fixed by timing it from a flop and by
+``CTS_BUF_DISTANCE = 30``), and then in setup by 149.7 ps on its link read
+outputs, which were charged the 510 ps insertion delay of the link RAM
+macros. ``tgr_alloc`` failed in hold repair at the buffer limit, in setup on
+an input path to a macro chip enable (fixed by registering the hit-buffer
+requests), in detailed placement over the macro field (fixed by the 5 um
+halo and the 60 um placement range) and in setup by 566.8 ps on
+``o_rd_data`` (fixed by registering the read data). With the 5 um halo the
+standard cells of ``tgr_bucket`` no longer fit the room left by the macro
+placer, so ``tgr_bucket`` keeps a 4 um halo.
+
+The macro options of the clock-tree command were tried on the placed
+``tgr_bucket`` of the run that failed on the link read outputs, each time
+through clock-tree synthesis and parasitic estimation without repair, which
+is not a layout run:
+
+============================================  =========  =========  ==========  =============
+Options added to the flow's defaults          Macro pin  Flop pin   Worst hold  Hold TNS
+                                              at BC      at BC      at BC       at BC
+============================================  =========  =========  ==========  =============
+none (``CTS_BUF_DISTANCE = 30``)              330.3 ps   317.4 ps   -36.4 ps    -2,689 ps
+``-balance_levels``                           330.3 ps   317.4 ps   -36.4 ps    -2,689 ps
+``-macro_clustering_size 2``, 30 um           331.6 ps   316.4 ps   -87.9 ps    -6,299 ps
+``-macro_clustering_size 1``, 20 um           crashed    crashed    crashed     crashed
+============================================  =========  =========  ==========  =============
+
+The latencies are the means over the 120 macro clock pins and the 2,944
+flop clock pins. With the 30 um spacing the macro pins are already balanced
+with the flops on average, so no macro option is used.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -917,13 +919,12 @@ placeholder check.
 Not run
 ~~~~~~~
 
-``tgr_bucket`` and ``tgr_alloc`` did not close in their two runs each, as
-described under Layout of units, so the requirement that every unit closes
-at both corners is unmet. Neither has been laid out with the present input
-hold constraint and clock-tree buffer spacing together, except for the
-second run of ``tgr_alloc``. ``tgr_top`` has not been laid out as a whole,
-so hold across unit boundaries and the 150 ps wire allowance are not
-checked. ``make -C syn boundary`` fails on the missing reports of the two
-units, and checks only the chains between routed units, as described under
-Unit-boundary timing. Only the smoke test has been run on the synthesized
-netlist, without delays and before placement.
+``tgr_ingress``, ``tgr_trig``, ``tgr_walk``, ``tgr_evb`` and ``tgr_expire``
+have not been laid out under the present constraints, as described under
+Layout of units. ``tgr_alloc`` has no routed result under them either. The requirement that every unit closes at both
+corners is therefore not yet shown, and ``make -C syn boundary`` fails on
+the missing port reports. ``tgr_top`` has not been laid out as a whole, so
+the balance of the reference flops within 50 ps, hold across unit
+boundaries and the 150 ps wire allowance are not checked. Only the smoke
+test has been run on the synthesized netlist, without delays and before
+placement.

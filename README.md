@@ -64,8 +64,11 @@ for software are in [sw/tgr_regs.h](sw/tgr_regs.h).
 The test command is `make test`. It builds every testbench with Verilator and
 runs the tests of `dv/tests.list`, printing one line per test and a final
 `N passed, N failed`. `make regress SEEDS=N` runs the `mixed` random test,
-which draws every feature at once, on seeds 1 to N in the same way. CI runs `.ci/run`, which calls `make lint`, `make test`,
-`make elab`, `make mutants`, `make formal` and `make coverage`.
+which draws every feature at once, on seeds 1 to N in the same way. CI runs
+`.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
+`make formal` and `make coverage`. In a fresh clone with an empty `HOME` it
+took 1,341 s on eight cores with `TGR_BUILD_JOBS=2`, while layout runs
+shared the machine.
 
 `make test` and `make regress` compile the C++ of each testbench on every
 core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. The tasks of the
@@ -99,15 +102,15 @@ This tree is the candidate for release 1.0, and the release waits for
 layout. Every feature is in the RTL and exercised at the top level, and
 [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its tests and
 says where a check is made only in a unit test. The known issues below hold
-no data corruption and no hang. `tgr_bucket` and `tgr_alloc` do not close
-with `make pnr`. In `tgr_bucket` the link read outputs miss their output
-budget by 149.7 ps after clock-tree synthesis, because the link RAM read
-feeds the pointer chase of the next cycle and cannot be registered inside the
-unit. `tgr_alloc` missed its output budget by 566.8 ps on the record read,
-which is now registered, and its layout with that register is described in
-[doc/implementation.rst](doc/implementation.rst). Not every unit has been laid
-out with the present flow settings, and the unit-boundary check cannot pass
-without routed reports of `tgr_bucket` and `tgr_alloc`.
+no data corruption and no hang. Every unit port is now timed from the clock
+at a reference flop of the unit, and the top-level clock tree must balance
+these flops within 50 ps (see Constraints in
+[doc/implementation.rst](doc/implementation.rst)). With these constraints
+and the shipped flow, `tgr_bucket`, `tgr_enc`, `tgr_lane` and `tgr_csr`
+close with `make pnr`. `tgr_alloc` has no routed result under these
+constraints yet. `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and
+`tgr_expire` have not been laid out under these constraints, so
+`make -C syn boundary` cannot pass yet.
 
 ## Measured results
 
@@ -125,7 +128,7 @@ without routed reports of `tgr_bucket` and `tgr_alloc`.
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+396.5 ps after gate sizing), 169,014 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the shipped flow settings, `tgr_ingress` (setup +159.5 ps WC, hold +2.0 ps BC, no hold buffer, 23.2 ps clock skew at BC) `tgr_lane` (+520.2 ps, +12.9 ps, no hold buffer, 9.0 ps) and `tgr_csr` (+491.6 ps, +7.4 ps, no hold buffer, 14.1 ps) close with 0 router violations. `tgr_enc`, `tgr_trig`, `tgr_expire`, `tgr_evb` and `tgr_walk` close from earlier runs (setup +419.4 ps or more, hold +12.8 ps or more). `tgr_bucket` and `tgr_alloc` do not (see known issues) | `make pnr PNR_UNITS=...` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_bucket` (setup +197.1 ps WC, hold +9.1 ps BC, 1,114 hold buffers, 74.7 ps clock skew at BC), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations. `tgr_alloc` has no routed result under these constraints. The other five units have not been laid out under these constraints | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), with the testbench before the calibration wait of its drain, which smoke does not reach, and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 and 100 of seeds 401 to 500 pass on the RTL and testbench as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
@@ -149,9 +152,9 @@ The synthesis figures are taken before placement, without wire loads, and
 
 | Issue | Reason |
 |---|---|
-| Layout does not close on every unit | `tgr_bucket` fails setup by 149.7 ps at WC after clock-tree synthesis on its link read outputs (`o_lnk_next`, `o_lnk_single`, `o_lnk_double`), which run from the link RAM macros, whose clock comes 510 ps after the port, through the word select and the SECDED decoder to the output budget. Hold closes with 571 hold buffers. The fix proposed in doc/implementation.rst moves the decoder into `tgr_alloc` and `tgr_walk` and needs all three units laid out again. `tgr_alloc` failed setup by 566.8 ps on `o_rd_data` after clock-tree synthesis, with hold closed by 368 hold buffers, and the record is now registered. In its fifth run, with that register, setup (+1.8 ps at WC) and hold (0.0 ps at BC) closed after clock-tree synthesis with 564 hold buffers, and no routed result of that run is recorded. `tgr_top` has not been laid out. |
-| Units laid out with earlier flow settings or RTL | `tgr_enc`, `tgr_expire` and `tgr_evb` were laid out with input hold timed from the ideal edge, before `CTS_BUF_DISTANCE`, the 5 um macro halo and the detailed placement range were set. `tgr_trig` was laid out with the present constraints and clock-tree spacing but the 2 um halo, and `tgr_walk` the same, before the two data-read stages of its engine were added. None has been laid out again. The halo and the placement range act only near macros, and only `tgr_expire` of these units has any. |
-| Unit-boundary check fails | `make -C syn boundary` needs the routed port reports of all ten units. `tgr_bucket` and `tgr_alloc` have none, and the figures of the other units come from the runs listed in doc/implementation.rst. |
+| Five units not laid out under the present constraints | `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and `tgr_expire` were last laid out with their ports timed from the ideal edge, which credited their inputs with the whole insertion delay of their own tree, and before the hold margin. Those runs closed, but their figures no longer count, and the units have no committed port report. `tgr_alloc` has no routed result under these constraints. After global routing its worst setup slack was +11.1 ps at WC, on the path from `i_rd_entry` through the bank conflict check to `o_rd_grant`, which leaves little room for the routed wires. `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
+| Unit-boundary check fails | `make -C syn boundary` needs the committed port reports of all ten units and has four. The chains between the units that have reports fit, the tightest at +542.3 ps. |
+| Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles in `make formal` and to 13 cycles, the first reuse of an entry, in `make formal-deep`, and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
 | `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | With header order at 28 cycles and the trailer task in `make formal-deep`, the slowest tasks of `make formal` took 148 s of 540 s (`header_order`) and 120 s of 480 s (`conservation`) at a load average of 8.5 to 11. At 16 to 18, before that change and before the last changes to `tgr_alloc`, `conservation` took 326 s of its 480 s, so the list path is now the part of the run closest to a time-out. A time-out counts as a failure. |
