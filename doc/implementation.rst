@@ -91,6 +91,11 @@ Setting                          Reason
                                  of about 4.5 um and no rows, and detailed
                                  placement could not move 139 buffers that
                                  placement repair had put over the macro field.
+``MACRO_PLACE_HALO = 4 4`` for   With 5 um around each of its 60 register-file
+``tgr_bucket``                   macros, the standard cells of ``tgr_bucket``
+                                 did not fit the room that the macro placer
+                                 leaves at the placement density (MPL-0065).
+                                 4 um fits.
 ``MACRO_ROWS_HALO_X/Y = 3``      No row starts within 3 um of a macro. With
                                  the platform's 2 um, a single row was left in
                                  each narrow channel, global placement filled
@@ -112,6 +117,13 @@ Setting                          Reason
                                  -150 ps on 1,270 endpoints by default. The
                                  macro options of the clock-tree command were
                                  tried and are not used (see Layout of units).
+``HOLD_SLACK_MARGIN = 20``       Hold is repaired to +20 ps after clock-tree
+                                 synthesis and after global routing, which
+                                 use estimated wires. Nothing repairs hold
+                                 after detailed routing, and repaired to 0 ps
+                                 the routed wires left -3.3 ps in
+                                 ``tgr_bucket`` and -1.4 ps in ``tgr_csr``.
+                                 The pass criterion stays 0 ps.
 ``GDS_ALLOW_EMPTY = fake.*``     The fake macros have no layout.
 ===============================  =============================================
 
