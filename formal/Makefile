@@ -13,6 +13,20 @@ SOURCES := listpath.sby files.f tgr_formal_listpath.sv $(wildcard $(ROOT)/rtl/*.
   $(wildcard $(ROOT)/rtl/prim/*.sv)
 RESULTS := $(foreach p,$(PROPERTIES),$(BUILD)/$(p).result) $(BUILD)/sva_twins.result
 
+# Count the results of $(1), a missing one as a failure
+count_results = passed=0; failed=0; \
+  for result in $(1); do \
+    if [ -f $$result ]; then \
+      line=$$(cat $$result); \
+    else \
+      line="FAIL  $$(basename $$result .result)  no result"; \
+    fi; \
+    echo "formal: $$line"; \
+    case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+  done; \
+  echo "formal: $$passed passed, $$failed failed"; \
+  test $$failed -eq 0
+
 .PHONY: all clean
 
 # Run every check, then count results
@@ -21,18 +35,7 @@ all:
 	@rm -f $(RESULTS)
 	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES)) sby tasks and the Verilator twins, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(RESULTS) || true
-	@passed=0; failed=0; \
-	for result in $(RESULTS); do \
-	  if [ -f $$result ]; then \
-	    line=$$(cat $$result); \
-	  else \
-	    line="FAIL  $$(basename $$result .result)  no result"; \
-	  fi; \
-	  echo "formal: $$line"; \
-	  case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
-	done; \
-	echo "formal: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(call count_results,$(RESULTS))
 
 # Prove one property
 # A task that ends without a status, or with an undecided one, is a failure.
@@ -171,18 +174,7 @@ deep:
 	@rm -f $(DEEP_RESULTS)
 	@echo "formal: $(words $(DEEP_RESULTS)) deep proofs, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(DEEP_RESULTS) || true
-	@passed=0; failed=0; \
-	for result in $(DEEP_RESULTS); do \
-	  if [ -f $$result ]; then \
-	    line=$$(cat $$result); \
-	  else \
-	    line="FAIL  $$(basename $$result .result)  no result"; \
-	  fi; \
-	  echo "formal: $$line"; \
-	  case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
-	done; \
-	echo "formal: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(call count_results,$(DEEP_RESULTS))
 
 # Find the reuse depth by the cover, then prove conservation that deep
 # The depth follows the design, so a change of unit latency moves it
