@@ -361,8 +361,9 @@ Command                                         Reports read
                                                 one
 ==============================================  ==============================
 
-No routed port report has been committed yet, so ``make -C syn boundary``
-fails on all ten units.
+Only the units listed as passed under Layout of units have a committed
+report, so ``make -C syn boundary`` fails on the missing reports of the
+others (see Figures).
 
 The 150 ps for each crossing covers the route between the port pins of two
 units in the assembled top, with the buffers that the top-level flow inserts
