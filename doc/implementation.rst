@@ -675,10 +675,36 @@ buffer was added.
 
 Every figure above was taken with the ports timed from the ideal edge. With
 the present constraints, ``make -C syn boundary`` reads the committed
-reports of ``tgr_bucket``, ``tgr_enc``, ``tgr_lane`` and ``tgr_csr``. The 16
-chains that lie between these units and the ports of ``tgr_top`` fit, the
-tightest at +542.3 ps (``i_rst_n`` through ``tgr_lane`` to
-``tgr_csr.i_svc_ready``), and the other 73 fail on missing reports.
+reports of ``tgr_alloc``, ``tgr_bucket``, ``tgr_enc``, ``tgr_lane`` and
+``tgr_csr``. Of the 29 chains that lie between these units and the ports of
+``tgr_top``, 25 fit and 4 fail. The other 60 fail on missing reports.
+
+======================================================  =========  ========================
+Chain                                                   Margin     Measured by
+======================================================  =========  ========================
+bucket.o_lnk_double through alloc to bucket.i_sw_valid  -858.9 ps  ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  ``make -C syn boundary``
+bucket.o_lnk_double to alloc                            -263.0 ps  ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_flist_error  -237.8 ps  ``make -C syn boundary``
+alloc.o_pf_valid to bucket                              +67.2 ps   ``make -C syn boundary``
+alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  ``make -C syn boundary``
+bucket.o_lnk_next to alloc                              +281.4 ps  ``make -C syn boundary``
+======================================================  =========  ========================
+
+The four failing chains start at the link read of ``tgr_bucket``, whose
+uncorrectable flag leaves the unit 1,261 ps after the reference clock,
+through the link RAM macro, the word select and the SECDED decoder. In
+``tgr_alloc`` the flag decides the cut of the free list, which takes
+another 885 ps to a flop, and it also reaches the splice write valid back
+to ``tgr_bucket`` and the counter sums. Under the earlier constraints the
+allocator's inputs were credited with its own insertion delay of up to
+899 ps, which is why these chains passed before (design review I1). The fix
+is the registered link response: ``o_lnk_next``, ``o_lnk_single`` and
+``o_lnk_double`` leave ``tgr_bucket`` from flops after the decoder, and
+``tgr_alloc`` and ``tgr_walk`` take the response a cycle later, with two
+prefetch reads in flight per group and interleaved chains in the walk so
+that each group still takes one link a cycle. It changes three units and
+was not made.
 
 Results
 -------
@@ -774,20 +800,20 @@ hold skew that OpenSTA reports, come from ``make -C syn pnr-sta``, which
 ``make pnr`` calls on each unit, with the extracted parasitics and a
 propagated clock.
 
-===========  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  =======  ============
-Unit         Cells   Macros  Core area   Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC  Result
-===========  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  =======  ============
-tgr_ingress  --      --      --          --                 --         --        --           --        --            --                    --       not laid out
-tgr_alloc    --      --      --          --                 --         --        --           --        --            --                    --       not laid out
-tgr_bucket   45,513  60      49,293 um2  0                  +197.1 ps  +27.7 ps  +622.2 ps    +9.1 ps   1,114         416.3 ps              74.7 ps  passed
-tgr_expire   --      --      --          --                 --         --        --           --        --            --                    --       not laid out
-tgr_trig     --      --      --          --                 --         --        --           --        --            --                    --       not laid out
-tgr_walk     --      --      --          --                 --         --        --           --        --            --                    --       not laid out
-tgr_evb      --      --      --          --                 --         --        --           --        --            --                    --       not laid out
-tgr_enc      6,303   0       1,968 um2   0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps  passed
-tgr_lane     1,765   0       517 um2     0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps   passed
-tgr_csr      5,679   0       1,785 um2   0                  +451.3 ps  +40.9 ps  +652.0 ps    +13.4 ps  77            152.3 ps              14.1 ps  passed
-===========  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  =======  ============
+===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
+Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
+===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
+tgr_ingress  --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_alloc    53,464  64      117,118 um2  0                  +103.3 ps  +36.5 ps  +446.1 ps    +19.9 ps  2,423         496.1 ps              159.1 ps  passed
+tgr_bucket   45,513  60      49,293 um2   0                  +197.1 ps  +27.7 ps  +622.2 ps    +9.1 ps   1,114         416.3 ps              74.7 ps   passed
+tgr_expire   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_trig     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_walk     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_evb      --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_enc      6,303   0       1,968 um2    0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps   passed
+tgr_lane     1,765   0       517 um2      0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps    passed
+tgr_csr      5,679   0       1,785 um2    0                  +451.3 ps  +40.9 ps  +652.0 ps    +13.4 ps  77            152.3 ps              14.1 ps   passed
+===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
 
 Every unit that passed has a positive setup and hold slack at both corners
 and no router violation. The reference latency is the clock arrival at the
@@ -831,10 +857,9 @@ setup slack was +12.7 ps at WC, on the path from ``i_rd_entry`` through the
 bank conflict check to ``o_rd_grant``.
 
 ``tgr_alloc`` with the hold margin needed 2,344 hold buffers after
-clock-tree synthesis and 79 more after global routing, and its worst setup
-slack after global routing was +11.1 ps at WC on the same path. Its
-detailed routing had not finished when these figures were recorded, so it
-has no routed result and no committed port report.
+clock-tree synthesis and 79 more after global routing. Its worst setup slack
+after global routing was +11.1 ps at WC on the same path, and +103.3 ps
+after routing, from ``i_rd_entry`` to a read entry register.
 
 Units not laid out under the present constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -934,7 +959,7 @@ Not run
 
 ``tgr_ingress``, ``tgr_trig``, ``tgr_walk``, ``tgr_evb`` and ``tgr_expire``
 have not been laid out under the present constraints, as described under
-Layout of units. ``tgr_alloc`` has no routed result under them either. The requirement that every unit closes at both
+Layout of units.  The requirement that every unit closes at both
 corners is therefore not yet shown, and ``make -C syn boundary`` fails on
 the missing port reports. ``tgr_top`` has not been laid out as a whole, so
 the balance of the reference flops within 50 ps, hold across unit

@@ -106,11 +106,12 @@ no data corruption and no hang. Every unit port is now timed from the clock
 at a reference flop of the unit, and the top-level clock tree must balance
 these flops within 50 ps (see Constraints in
 [doc/implementation.rst](doc/implementation.rst)). With these constraints
-and the shipped flow, `tgr_bucket`, `tgr_enc`, `tgr_lane` and `tgr_csr`
-close with `make pnr`. `tgr_alloc` has no routed result under these
-constraints yet. `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and
-`tgr_expire` have not been laid out under these constraints, so
-`make -C syn boundary` cannot pass yet.
+and the shipped flow, `tgr_alloc`, `tgr_bucket`, `tgr_enc`, `tgr_lane` and
+`tgr_csr` close with `make pnr`. `tgr_ingress`, `tgr_trig`, `tgr_walk`,
+`tgr_evb` and `tgr_expire` have not been laid out under these constraints,
+so `make -C syn boundary` cannot pass yet, and four chains from the link
+read of `tgr_bucket` through `tgr_alloc` already fail it, by up to 858.9 ps
+(see known issues).
 
 ## Measured results
 
@@ -128,7 +129,7 @@ constraints yet. `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+396.5 ps after gate sizing), 169,014 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_bucket` (setup +197.1 ps WC, hold +9.1 ps BC, 1,114 hold buffers, 74.7 ps clock skew at BC), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations. `tgr_alloc` has no routed result under these constraints. The other five units have not been laid out under these constraints | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_bucket` (setup +197.1 ps WC, hold +9.1 ps BC, 1,114 hold buffers, 74.7 ps clock skew at BC), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations, and so does `tgr_alloc` (+103.3 ps, +19.9 ps, 2,423, 159.1 ps). The other five units have not been laid out under these constraints | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), with the testbench before the calibration wait of its drain, which smoke does not reach, and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 and 100 of seeds 401 to 500 pass on the RTL and testbench as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
@@ -152,8 +153,8 @@ The synthesis figures are taken before placement, without wire loads, and
 
 | Issue | Reason |
 |---|---|
-| Five units not laid out under the present constraints | `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and `tgr_expire` were last laid out with their ports timed from the ideal edge, which credited their inputs with the whole insertion delay of their own tree, and before the hold margin. Those runs closed, but their figures no longer count, and the units have no committed port report. `tgr_alloc` has no routed result under these constraints. After global routing its worst setup slack was +11.1 ps at WC, on the path from `i_rd_entry` through the bank conflict check to `o_rd_grant`, which leaves little room for the routed wires. `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
-| Unit-boundary check fails | `make -C syn boundary` needs the committed port reports of all ten units and has four. The chains between the units that have reports fit, the tightest at +542.3 ps. |
+| Five units not laid out under the present constraints | `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and `tgr_expire` were last laid out with their ports timed from the ideal edge, which credited their inputs with the whole insertion delay of their own tree, and before the hold margin. Those runs closed, but their figures no longer count, and the units have no committed port report. `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
+| Link read chains from `tgr_bucket` through `tgr_alloc` fail the unit-boundary check | `make -C syn boundary` needs the committed port reports of all ten units and has five. Of the 29 chains between those units, 25 fit and 4 fail: `o_lnk_double` of `tgr_bucket` leaves 1,261 ps after the reference clock, and in `tgr_alloc` it takes 885 ps more to the free-list cut (-263.0 ps), and further to the splice write valid back to `tgr_bucket` (-858.9 ps) and to the counters of `tgr_csr` (-713.3 ps and -237.8 ps). These chains passed only while the inputs of `tgr_alloc` were credited with its own clock insertion delay. The fix, a registered link response taken a cycle later by `tgr_alloc` and `tgr_walk`, is described in doc/implementation.rst and changes three units. |
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles in `make formal` and to 13 cycles, the first reuse of an entry, in `make formal-deep`, and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
