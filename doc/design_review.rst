@@ -244,4 +244,7 @@ after the units had been laid out.
        chain.
      - ``make pnr`` (every unit under the new constraints);
        ``make -C syn pnr-sta`` (reference and register clock latencies);
-       ``make -C syn boundary`` (chains with the skew allowance)
+       ``make -C syn boundary`` (chains with the skew allowance), which
+       now shows the case: four chains from ``tgr_bucket.o_lnk_double``
+       through ``tgr_alloc`` fail by up to 858.9 ps, and the registered
+       link response that fixes them is not made yet

@@ -959,9 +959,9 @@ Not run
 
 ``tgr_ingress``, ``tgr_trig``, ``tgr_walk``, ``tgr_evb`` and ``tgr_expire``
 have not been laid out under the present constraints, as described under
-Layout of units.  The requirement that every unit closes at both
-corners is therefore not yet shown, and ``make -C syn boundary`` fails on
-the missing port reports. ``tgr_top`` has not been laid out as a whole, so
+Layout of units. The requirement that every unit closes at both corners is
+therefore not yet shown, and ``make -C syn boundary`` fails on the missing
+port reports and on the four link read chains listed under Figures. ``tgr_top`` has not been laid out as a whole, so
 the balance of the reference flops within 50 ps, hold across unit
 boundaries and the 150 ps wire allowance are not checked. Only the smoke
 test has been run on the synthesized netlist, without delays and before
