@@ -52,10 +52,15 @@ The list protocol was model-checked before the list units were written
   second path, an append and a close of one crossing two cycles apart lose
   the appended entry, because the close reads the slot in the cycle the
   append writes it.
-* The prefetch issues its next link read in the cycle the previous response
-  arrives, so a group allocates one entry a cycle from its free list. A read
-  issued in the cycle an uncorrectable response arrives is squashed, and the
-  bucket leaves its response out of the error counts.
+* The prefetch keeps up to two link reads in flight, so a group allocates
+  one entry a cycle from its free list although a response arrives two
+  cycles after its read. Each read is counted against the room of the pool
+  while it is in flight, and a read of list position ``p`` (the head is
+  position 0) is issued only while the list holds at least ``p + 2``
+  entries, so the prefetch never reads the tail, which a splice may write
+  in the same cycle. When a response is uncorrectable, the read issued in
+  the cycle before and any read issued in its own cycle are squashed. The
+  bucket performs neither of them and leaves them out of the error counts.
 * The link write is registered before the RAM. A read of the word in the
   cycle the write lands is answered from the write register, so a write
   taken in cycle ``N`` is seen by every read from cycle ``N + 1`` on.
@@ -140,14 +145,25 @@ Link read (tgr_alloc prefetch and tgr_walk to tgr_bucket, per group)
    Two requesters share the read port of the link RAM of a group. Prefetch:
    ``i_pf_valid``, ``i_pf_entry``, ``i_pf_follow``, ``o_pf_grant``. Walk:
    ``i_wk_valid``, ``i_wk_entry``, ``o_wk_grant``. At most one is granted a
-   cycle, in alternating priority when both request. With ``i_pf_follow``
-   set, the prefetch reads the entry named by this cycle's response
-   ``o_lnk_next`` instead of ``i_pf_entry``, so the loop from the link RAM
-   back to its address stays inside the bucket. The response ``o_lnk_next``,
-   ``o_lnk_single``, ``o_lnk_double`` is valid in the cycle after the grant
-   and belongs to whichever requester was granted. SECDED is checked and the
-   pointer corrected on the way out. A read and a write of the same word in
-   one cycle return the old word.
+   cycle, in alternating priority when both request. The response
+   ``o_lnk_next``, ``o_lnk_single``, ``o_lnk_double`` of a read granted in
+   cycle ``N`` is valid in cycle ``N + 2`` and belongs to whichever
+   requester was granted. It leaves the bucket from flops after the SECDED
+   check, with the pointer corrected. ``o_lnk_single`` and ``o_lnk_double``
+   are low in a cycle that answers no performed read.
+
+   With ``i_pf_follow`` set in cycle ``N + 1``, the prefetch reads the entry
+   named by the response to the prefetch read granted in cycle ``N``
+   instead of ``i_pf_entry``. The bucket takes that pointer from its
+   decoder, a cycle before it reaches ``o_lnk_next``, so the loop from the
+   link RAM back to its address stays inside the bucket. A follow is
+   granted as any prefetch read, but the bucket does not perform it when
+   the response it follows is uncorrectable or was itself not performed.
+   The allocator squashes exactly these reads. ``i_pf_expect`` is high in
+   the cycle of a response that answers a prefetch read the allocator still
+   waits for, and only such prefetch responses and every walk response
+   enter the error counts. A read and a write of the same word in one
+   cycle return the old word.
 
 Splice link write (tgr_alloc to tgr_bucket, per group)
    ``o_sw_valid``, ``o_sw_entry`` (the free-list tail), ``o_sw_next`` (the
@@ -286,7 +302,7 @@ o_pf_follow[G]                    out   prefetch reads the response pointer
 i_pf_grant[G]                     in    prefetch link read
 i_lnk_next[G], i_lnk_double[G]    in    link read response
 o_pf_expect[G]                    out   the response of this cycle answers
-                                        a prefetch read that was not squashed
+                                        a prefetch read that is awaited
 o_sw_valid[G], o_sw_entry[G]      out   splice link write
 o_sw_next[G]; i_sw_ready[G]       o/i   splice link write
 i_spl_valid[G], i_spl_list[G]     in    splice requests
@@ -329,7 +345,7 @@ o_wk_grant[G]                     out   walk link read
 o_lnk_next[G], o_lnk_single[G],   out   link read response
 o_lnk_double[G]
 i_pf_expect[G]                    in    the response of this cycle answers
-                                        a prefetch read that was not squashed
+                                        a prefetch read that is awaited
 i_sw_valid[G], i_sw_entry[G],     in    splice link write
 i_sw_next[G]
 o_sw_ready[G]                     out   splice link write
@@ -410,10 +426,17 @@ i_release_valid, i_release_slot   in    slot released
 A walk step on an entry that is not the last of its chain needs both the link
 read and the data read granted in the same cycle. A step on the last entry
 needs the data read only, because the link of a list tail is never read.
-The engine expects the link response in the cycle after the step and the
-record in the third cycle after it, and pushes the record into its hit FIFO
-then. The FIFO place is reserved when the step is loaded, so the longer data
-latency changes neither the reservation nor the slot credits.
+The engine expects the link response in the second cycle after the step
+and the record in the third, and pushes the record into its hit FIFO then.
+The FIFO place is reserved when the step is loaded, so the data latency
+changes neither the reservation nor the slot credits.
+
+A chain stays busy from its load until its link response arrives, and it
+can be loaded again in the cycle after. A step is loaded in cycle ``N``,
+issued in ``N + 1`` and answered in ``N + 3``, so one chain steps every
+fourth cycle, and the engine interleaves the ready chains of all walks round
+robin. A group reads one entry a cycle while four or more of its chains are
+ready.
 
 tgr_evb
 ~~~~~~~
