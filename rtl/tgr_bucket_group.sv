@@ -75,6 +75,8 @@ module tgr_bucket_group
   logic       [   ENTRY_W-1:0] lnk_wr_next;
   logic       [    CODE_W-1:0] lnk_wr_code;
   logic                        lnk_rd_en;
+  logic                        follow_read;
+  logic                        pf_read;
   logic       [   ENTRY_W-1:0] pf_addr;
   logic       [   ENTRY_W-1:0] lnk_rd_addr;
   logic       [    CODE_W-1:0] lnk_rd_code;
@@ -88,10 +90,17 @@ module tgr_bucket_group
   logic                        prio_walk_r;
   logic                        rsp_valid_r;
   logic                        rsp_prefetch_r;
-  logic                        rsp_counted;
   logic       [   ENTRY_W-1:0] dec_next;
   logic                        dec_single;
   logic                        dec_double;
+
+  // Response registers
+  logic                        lnk_valid_r;
+  logic                        lnk_prefetch_r;
+  logic       [   ENTRY_W-1:0] lnk_next_r;
+  logic                        lnk_single_r;
+  logic                        lnk_double_r;
+  logic                        rsp_counted;
   logic                        corrected_r;
   logic                        uncorrectable_r;
 
@@ -241,11 +250,15 @@ module tgr_bucket_group
 
   // Share link read port
   // A prefetch read that follows the previous prefetch takes its address from
-  // this cycle's decoded response, so the loop from the RAM output back to
-  // its address stays inside this unit.
+  // the decoder, a cycle before the pointer leaves on o_lnk_next, so the loop
+  // from the RAM output back to its address stays inside this unit. The
+  // follow is granted even when that pointer is bad or was never read, and
+  // only its read enable is dropped, which keeps the grant off the decoder.
   assign o_pf_grant  = i_pf_valid && (!i_wk_valid || !prio_walk_r);
   assign o_wk_grant  = i_wk_valid && (!i_pf_valid || prio_walk_r);
-  assign lnk_rd_en   = o_pf_grant || o_wk_grant;
+  assign follow_read = rsp_valid_r && rsp_prefetch_r && !dec_double;
+  assign pf_read     = o_pf_grant && (!i_pf_follow || follow_read);
+  assign lnk_rd_en   = pf_read || o_wk_grant;
   assign pf_addr     = i_pf_follow ? dec_next : i_pf_entry;
   assign lnk_rd_addr = o_pf_grant ? pf_addr : i_wk_entry;
 
@@ -290,16 +303,36 @@ module tgr_bucket_group
       .o_double(dec_double)
   );
 
-  assign o_lnk_next   = dec_next;
-  assign o_lnk_single = rsp_valid_r && dec_single;
-  assign o_lnk_double = rsp_valid_r && dec_double;
+  // Register the response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lnk_valid_r    <= 1'b0;
+      lnk_prefetch_r <= 1'b0;
+      lnk_single_r   <= 1'b0;
+      lnk_double_r   <= 1'b0;
+    end else begin
+      lnk_valid_r    <= rsp_valid_r;
+      lnk_prefetch_r <= rsp_valid_r && rsp_prefetch_r;
+      lnk_single_r   <= rsp_valid_r && dec_single;
+      lnk_double_r   <= rsp_valid_r && dec_double;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_valid_r) begin
+      lnk_next_r <= dec_next;
+    end
+  end
+
+  assign o_lnk_next   = lnk_next_r;
+  assign o_lnk_single = lnk_single_r;
+  assign o_lnk_double = lnk_double_r;
 
   // Count link errors
-  // A prefetch read issued behind an uncorrectable pointer is squashed by the
-  // allocator, so its response is counted only when the allocator expects it.
-  // The pulses lag the response by a cycle to keep the counters off the
-  // decoder path.
-  assign rsp_counted = !rsp_prefetch_r || i_pf_expect;
+  // A prefetch response is counted only when i_pf_expect marks it as awaited,
+  // so reads that the allocator squashed stay out of the counts. The pulses
+  // are registered so that i_pf_expect does not reach the outputs.
+  assign rsp_counted  = !lnk_prefetch_r || i_pf_expect;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,8 +387,34 @@ module tgr_bucket_group
 
   a_follow_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_pf_valid && i_pf_follow |-> rsp_valid_r && rsp_prefetch_r)
-  else $error("tgr_bucket_group: prefetch read follows no prefetch response");
+                   i_pf_valid && i_pf_follow |-> rsp_prefetch_r)
+  else $error("tgr_bucket_group: prefetch read follows no prefetch grant");
+
+  a_follow_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pf_read && i_pf_follow |=> lnk_prefetch_r && (o_lnk_next == $past(
+      lnk_rd_addr
+  )))
+  else $error("tgr_bucket_group: followed pointer differs from its response");
+
+  a_follow_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pf_grant && i_pf_follow && !(rsp_valid_r && rsp_prefetch_r && !dec_double)
+                   |-> !lnk_rd_en)
+  else $error("tgr_bucket_group: follow of a bad or skipped read performed");
+
+  a_response_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lnk_valid_r |-> $past(lnk_rd_en, 2))
+  else $error("tgr_bucket_group: link response not two cycles after its read");
+
+  a_response_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !lnk_valid_r |-> !o_lnk_single && !o_lnk_double)
+  else $error("tgr_bucket_group: error flag without a performed read");
+
+  a_expect_prefetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_expect |-> lnk_prefetch_r)
+  else $error("tgr_bucket_group: expected response of a prefetch read not performed");
 
   a_response_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> !$isunknown(
