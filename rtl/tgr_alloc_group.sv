@@ -63,9 +63,13 @@ module tgr_alloc_group
   logic [COUNT_W-1:0] count_nxt;
   logic [COUNT_W-1:0] count_less;
 
-  // Prefetch read
-  logic read_wait_r;
-  logic read_wait_nxt;
+  // Prefetch reads in flight
+  logic read_first_r;
+  logic read_first_nxt;
+  logic read_second_r;
+  logic read_second_nxt;
+  logic [POOL_COUNT_W-1:0] read_count;
+  logic [COUNT_W-1:0] read_need;
   logic cut_wait_r;
   logic cut_wait_nxt;
   logic resp_good;
@@ -148,8 +152,8 @@ module tgr_alloc_group
   // A good response is taken as it arrives because it never empties the list.
   // A cut waits while a splice write is pending, so the list cannot empty
   // under a raised o_sw_valid.
-  assign resp_good = read_wait_r && !i_lnk_double;
-  assign resp_bad = read_wait_r && i_lnk_double;
+  assign resp_good = read_second_r && !i_lnk_double;
+  assign resp_bad = read_second_r && i_lnk_double;
   assign cut = (resp_bad || cut_wait_r) && !sw_pending_r;
   assign cut_wait_nxt = (resp_bad || cut_wait_r) && sw_pending_r;
   assign take_single = !empty_r && (count_r == ONE_ENTRY) && (pool_count != POOL_FULL) &&
@@ -168,19 +172,23 @@ module tgr_alloc_group
   end
 
   // Issue prefetch read
-  // The read needs a list of two or more after this cycle's pop, so it never
-  // reads the tail that a splice may write in the same cycle. The next read
-  // follows the response pointer without waiting for its check, and a read
-  // issued from an uncorrectable pointer is squashed below. The bucket picks
-  // the response pointer itself when o_pf_follow is set, so the loop from
-  // the link RAM back to its address stays inside tgr_bucket.
-  assign read_room = (pool_count + POOL_COUNT_W'(read_wait_r)) < POOL_FULL;
-  assign o_pf_valid = read_room && !empty_r && !cut_wait_r &&
-      (read_wait_r ? (count_r > TWO_ENTRIES) : (count_r >= TWO_ENTRIES));
+  // With only the read of two cycles ago in flight, its pointer is on
+  // i_lnk_next and no read is issued, because that pointer must not reach
+  // o_pf_entry in the same cycle. A read of list position read_count needs
+  // two more entries than that, so it never reads the tail, which a splice
+  // may write in the same cycle.
+  assign read_count = POOL_COUNT_W'(read_first_r) + POOL_COUNT_W'(read_second_r);
+  assign read_room = (pool_count + read_count) < POOL_FULL;
+  assign read_need = TWO_ENTRIES + COUNT_W'(read_count);
+  assign o_pf_valid = read_room && !cut_wait_r && (read_first_r || !read_second_r) &&
+      (count_r >= read_need);
   assign o_pf_entry = head_r;
-  assign o_pf_follow = read_wait_r;
-  assign read_wait_nxt = o_pf_valid && i_pf_grant && !resp_bad;
-  assign o_pf_expect = read_wait_r;
+  assign o_pf_follow = read_first_r;
+  assign o_pf_expect = read_second_r;
+
+  // Squash reads behind a bad pointer
+  assign read_first_nxt = o_pf_valid && i_pf_grant && !resp_bad;
+  assign read_second_nxt = read_first_r && !resp_bad;
 
   // Handle splice request
   assign o_spl_ready = drained || i_sw_ready;
@@ -201,7 +209,7 @@ module tgr_alloc_group
   assign load_count = i_spl_valid ? i_spl_list.count : '0;
   assign take_count = (i_spl_valid && i_sw_ready) ? i_spl_list.count : '0;
   assign stay_count = count_r + take_count;
-  assign pop_count  = stay_count - ONE_ENTRY;
+  assign pop_count = stay_count - ONE_ENTRY;
 
   always_comb begin
     if (drained) begin
@@ -212,8 +220,8 @@ module tgr_alloc_group
       count_nxt = stay_count;
     end
 
-    head_nxt  = head_r;
-    tail_nxt  = tail_r;
+    head_nxt = head_r;
+    tail_nxt = tail_r;
     if (splice_load) begin
       head_nxt = i_spl_list.head;
     end else if (resp_good) begin
@@ -300,25 +308,27 @@ module tgr_alloc_group
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fresh_r      <= '0;
-      pool_valid_r <= '0;
-      empty_r      <= 1'b1;
-      count_r      <= '0;
-      read_wait_r  <= 1'b0;
-      cut_wait_r   <= 1'b0;
-      sw_pending_r <= 1'b0;
-      op_valid_r   <= 1'b0;
-      free_count_r <= ALL_ENTRIES;
+      fresh_r       <= '0;
+      pool_valid_r  <= '0;
+      empty_r       <= 1'b1;
+      count_r       <= '0;
+      read_first_r  <= 1'b0;
+      read_second_r <= 1'b0;
+      cut_wait_r    <= 1'b0;
+      sw_pending_r  <= 1'b0;
+      op_valid_r    <= 1'b0;
+      free_count_r  <= ALL_ENTRIES;
     end else begin
-      fresh_r      <= fresh_nxt;
-      pool_valid_r <= pool_valid_nxt;
-      empty_r      <= empty_nxt;
-      count_r      <= count_nxt;
-      read_wait_r  <= read_wait_nxt;
-      cut_wait_r   <= cut_wait_nxt;
-      sw_pending_r <= o_sw_valid && !i_sw_ready;
-      op_valid_r   <= i_stream_valid && (i_stream_item.is_close || alloc);
-      free_count_r <= free_count_nxt;
+      fresh_r       <= fresh_nxt;
+      pool_valid_r  <= pool_valid_nxt;
+      empty_r       <= empty_nxt;
+      count_r       <= count_nxt;
+      read_first_r  <= read_first_nxt;
+      read_second_r <= read_second_nxt;
+      cut_wait_r    <= cut_wait_nxt;
+      sw_pending_r  <= o_sw_valid && !i_sw_ready;
+      op_valid_r    <= i_stream_valid && (i_stream_item.is_close || alloc);
+      free_count_r  <= free_count_nxt;
     end
   end
 
@@ -411,10 +421,30 @@ module tgr_alloc_group
   int unsigned out_count;
   int unsigned leaked_total;
   int unsigned fresh_left;
-  logic [ENTRY_W-1:0] read_entry;
+  logic issue_follow_r;
+  logic [ENTRY_W-1:0] issue_entry_r;
+  logic [ENTRY_W-1:0] issue_tail_r;
+  logic issue_sw_valid_r;
+  logic [ENTRY_W-1:0] issue_sw_entry_r;
+  logic [ENTRY_W-1:0] second_entry_r;
+  logic first_performed;
+  logic [ENTRY_W-1:0] first_entry;
 
-  // Entry the bucket reads
-  assign read_entry = o_pf_follow ? i_lnk_next : o_pf_entry;
+  // Keep the list state of each issue
+  always_ff @(posedge i_clk) begin
+    issue_follow_r   <= o_pf_follow;
+    issue_entry_r    <= o_pf_entry;
+    issue_tail_r     <= tail_r;
+    issue_sw_valid_r <= o_sw_valid;
+    issue_sw_entry_r <= o_sw_entry;
+    second_entry_r   <= first_entry;
+  end
+
+  // Name the entry of the read granted last cycle
+  // A followed read learns its entry only when the pointer it followed
+  // arrives on i_lnk_next, and it was performed only if that pointer is good.
+  assign first_performed = read_first_r && (!issue_follow_r || resp_good);
+  assign first_entry = issue_follow_r ? i_lnk_next : issue_entry_r;
 
   // Count entries handed out and lost
   always_ff @(posedge i_clk) begin
@@ -454,7 +484,7 @@ module tgr_alloc_group
 
   a_pool_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(pool_count) + int'(read_wait_r) + int'(cut_wait_r) <= POOL_DEPTH)
+      int'(pool_count) + int'(read_count) + int'(cut_wait_r) <= POOL_DEPTH)
   else $error("tgr_alloc_group: pool reservation exceeded");
 
   a_empty_count :
@@ -465,26 +495,44 @@ module tgr_alloc_group
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == ONE_ENTRY) |-> (head_r == tail_r))
   else $error("tgr_alloc_group: one-entry list with head and tail apart");
 
-  // Check only reads that are not squashed
+  a_read_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read_count != '0) |-> (count_r > COUNT_W'(read_count)))
+  else $error("tgr_alloc_group: more reads in flight than list entries");
+
+  a_follow_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_first_r && issue_follow_r |-> read_second_r)
+  else $error("tgr_alloc_group: followed read not in flight");
+
+  a_follow_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_follow |-> read_first_r)
+  else $error("tgr_alloc_group: follow without a read granted in the previous cycle");
+
+  // Check reads the bucket performed
   a_read_not_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pf_valid && !resp_bad |-> !empty_r && (read_entry != tail_r))
+      first_performed |-> (first_entry != issue_tail_r))
   else $error("tgr_alloc_group: link read of the free-list tail");
 
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_pf_valid && !resp_bad && o_sw_valid && (read_entry == o_sw_entry)))
+      !(first_performed && issue_sw_valid_r && (first_entry == issue_sw_entry_r)))
   else $error("tgr_alloc_group: link read and splice write of one entry");
 
   a_read_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pf_valid && i_pf_grant && !resp_bad |=> read_wait_r && (head_r == $past(
-      read_entry
-  )))
+      read_second_r |-> (head_r == second_entry_r))
   else $error("tgr_alloc_group: prefetch response not for the list head");
 
+  a_squash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resp_bad |=> !read_first_r && !read_second_r)
+  else $error("tgr_alloc_group: read behind an uncorrectable pointer kept");
+
   a_cut_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_wait_r && cut_wait_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((read_first_r || read_second_r) && cut_wait_r))
   else $error("tgr_alloc_group: prefetch read while a cut waits");
 
   a_cut_list :
@@ -492,7 +540,8 @@ module tgr_alloc_group
   else $error("tgr_alloc_group: waiting cut without a list");
 
   a_idle_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r |-> !read_wait_r && !cut_wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      empty_r |-> !read_first_r && !read_second_r && !cut_wait_r)
   else $error("tgr_alloc_group: prefetch read of an empty list");
 
   a_sw_stable :
@@ -524,7 +573,8 @@ module tgr_alloc_group
 
   a_drop_only_dry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drop |-> !fresh_avail && !pool_any && empty_r && !read_wait_r && !cut_wait_r)
+      o_drop |-> !fresh_avail && !pool_any && empty_r && !read_first_r && !read_second_r &&
+      !cut_wait_r)
   else $error("tgr_alloc_group: record dropped with entries available");
 
   a_bank_conflict :
@@ -581,7 +631,7 @@ module tgr_alloc_group
 
   c_read_each_cycle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_wait_r && resp_good && o_pf_valid && i_pf_grant);
+      read_first_r && resp_good && o_pf_valid && i_pf_grant);
 `endif
 
 endmodule
