@@ -329,6 +329,12 @@ once more before it leaves on ``o_rd_data``, because the macro clock pins
 sit late in the cycle after clock-tree synthesis and the bank select leaves
 too little of the cycle for the output budget.
 
+The prefetch request (``o_pf_valid``, ``o_pf_entry``, ``o_pf_follow``) and
+``o_pf_expect`` are decoded from flops of the unit. ``i_lnk_next`` only loads
+the head register, so no output depends on it in the cycle it arrives.
+``i_lnk_double`` decides the cut in that cycle and reaches ``o_sw_valid``,
+``o_spl_ready``, ``o_leak`` and ``o_flist_error``.
+
 tgr_bucket
 ~~~~~~~~~~
 
@@ -353,6 +359,10 @@ o_corrected[G]                    out   a used response had a corrected
                                         bit
 o_uncorrectable[G]                out   a used response was uncorrectable
 ================================  ====  ======================================
+
+``o_corrected`` and ``o_uncorrectable`` pulse in the cycle after the response
+they count. The counted flags are registered so that ``i_pf_expect`` reaches
+no output in its own cycle.
 
 tgr_expire
 ~~~~~~~~~~
