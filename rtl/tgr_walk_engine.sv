@@ -5,7 +5,7 @@ module tgr_walk_engine
 #(
     parameter int HIT_FIFO_DEPTH = 4,
     parameter int ISSUE_DEPTH = 2,
-    parameter int TRUNC_DEPTH = 4,
+    parameter int TRUNC_DEPTH = 5,
     localparam int CHAINS = NUM_WALKS * WIN_MAX,
     localparam int CHAIN_W = WALK_W + OFFSET_W
 ) (
@@ -64,7 +64,7 @@ module tgr_walk_engine
   localparam int TRUNC_COUNT_W = $clog2(TRUNC_DEPTH + 1);
   localparam logic [SPACE_W-1:0] SPACE_FULL = SPACE_W'(HIT_FIFO_DEPTH);
   localparam logic [ISSUE_COUNT_W-1:0] ISSUE_FULL = ISSUE_COUNT_W'(ISSUE_DEPTH);
-  localparam logic [TRUNC_COUNT_W-1:0] TRUNC_LIMIT = TRUNC_COUNT_W'(TRUNC_DEPTH - ISSUE_DEPTH - 1);
+  localparam logic [TRUNC_COUNT_W-1:0] TRUNC_LIMIT = TRUNC_COUNT_W'(TRUNC_DEPTH - ISSUE_DEPTH - 2);
 
   typedef struct packed {
     logic [CHAIN_W-1:0] chain;
@@ -106,6 +106,9 @@ module tgr_walk_engine
   logic step;
 
   // Responses
+  logic lnk_wait_r;
+  logic [CHAIN_W-1:0] lnk_wait_chain_r;
+  logic [ENTRY_W-1:0] lnk_wait_entry_r;
   logic lnk_pend_r;
   logic [CHAIN_W-1:0] lnk_chain_r;
   logic [ENTRY_W-1:0] lnk_entry_r;
@@ -157,6 +160,8 @@ module tgr_walk_engine
   end
 
   // A load needs room for its hit, a free issue place and room for a possible truncation
+  // Every queued step and both link stages may still truncate, so the limit
+  // keeps ISSUE_DEPTH + 2 places free.
   assign can_load = pick_valid && (space_r != '0) && (issue_count != ISSUE_FULL)
       && (trunc_count <= TRUNC_LIMIT);
   assign o_credit_req = can_load;
@@ -201,16 +206,19 @@ module tgr_walk_engine
   assign step = issue_valid && i_rd_grant && (!issue_head.need_link || i_wk_grant);
 
   // Track responses
-  // The link word returns one cycle after the step and the record three,
-  // because the hit buffer registers its read request and its read data.
+  // The link word returns two cycles after the step and the record three,
+  // because the bucket registers its decoded link word and the hit buffer
+  // registers its read request and its read data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lnk_wait_r <= 1'b0;
       lnk_pend_r <= 1'b0;
       dat_wait_r <= 1'b0;
       dat_late_r <= 1'b0;
       dat_pend_r <= 1'b0;
     end else begin
-      lnk_pend_r <= step && issue_head.need_link;
+      lnk_wait_r <= step && issue_head.need_link;
+      lnk_pend_r <= lnk_wait_r;
       dat_wait_r <= step;
       dat_late_r <= dat_wait_r;
       dat_pend_r <= dat_late_r;
@@ -219,9 +227,13 @@ module tgr_walk_engine
 
   always_ff @(posedge i_clk) begin
     if (step) begin
-      lnk_chain_r <= issue_head.chain;
-      lnk_entry_r <= issue_head.entry;
+      lnk_wait_chain_r <= issue_head.chain;
+      lnk_wait_entry_r <= issue_head.entry;
       dat_wait_chain_r <= issue_head.chain;
+    end
+    if (lnk_wait_r) begin
+      lnk_chain_r <= lnk_wait_chain_r;
+      lnk_entry_r <= lnk_wait_entry_r;
     end
     if (dat_wait_r) begin
       dat_late_chain_r <= dat_wait_chain_r;
@@ -385,9 +397,21 @@ module tgr_walk_engine
                    32'(space_r) + 32'(hit_count) <= HIT_FIFO_DEPTH)
   else $error("tgr_walk_engine: hit space out of range");
 
+  a_link_wait_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   lnk_wait_r |-> busy_r[lnk_wait_chain_r] && live_r[lnk_wait_chain_r])
+  else $error("tgr_walk_engine: link read in flight for an idle chain");
+
   a_link_chain_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lnk_pend_r |-> busy_r[lnk_chain_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   lnk_pend_r |-> busy_r[lnk_chain_r] && live_r[lnk_chain_r])
   else $error("tgr_walk_engine: link response for an idle chain");
+
+  a_load_link_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   load |-> !(lnk_wait_r && (lnk_wait_chain_r == pick))
+                   && !(lnk_pend_r && (lnk_chain_r == pick)))
+  else $error("tgr_walk_engine: chain loaded with its link response in flight");
 
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
