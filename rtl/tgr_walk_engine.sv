@@ -3,7 +3,8 @@
 module tgr_walk_engine
   import tgr_pkg::*;
 #(
-    parameter int HIT_FIFO_DEPTH = 4,
+    // Size for the six cycles from a load to the pop of its hit at one load a cycle
+    parameter int HIT_FIFO_DEPTH = 6,
     parameter int ISSUE_DEPTH = 2,
     parameter int TRUNC_DEPTH = 5,
     localparam int CHAINS = NUM_WALKS * WIN_MAX,
