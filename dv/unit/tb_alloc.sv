@@ -9,6 +9,10 @@ module tb_alloc;
   localparam int HANG_CYCLES = 64;
   localparam int RANDOM_CYCLES = 3 * ENTRIES + 3000;
   localparam int MAX_POISON = 3;
+  localparam int STREAM_LIST = 2048;
+  localparam int STREAM_FILL = 40;
+  localparam int STREAM_CYCLES = 1500;
+  localparam int STREAM_RETURN_CYCLES = 1000;
 
   // Entry states kept by the testbench
   localparam int ST_FRESH = 0;
@@ -132,10 +136,20 @@ module tb_alloc;
   int ret_count[G][$];
   int ret_entries[G][$];
 
-  // Link responses and read data due next cycle
-  bit resp_due[G];
-  int resp_entry[G];
-  bit resp_poison[G];
+  // Prefetch read granted last cycle
+  bit issued_valid[G];
+  bit issued_performed[G];
+  bit issued_poison[G];
+  int issued_next[G];
+
+  // Prefetch read answered this cycle
+  bit answer_valid[G];
+  bit answer_performed[G];
+  bit answer_poison[G];
+  int answer_next[G];
+  int in_flight[G];
+
+  // Walk read data in flight
   bit rd_due[G];
   rec_t rd_expected[G];
   bit rd_wait[G];
@@ -165,6 +179,11 @@ module tb_alloc;
   bit sweep_on;
   int sweep_hits[G][ENTRIES];
   int sweep_allocs[G];
+  bit stream_on;
+  int stream_low[G];
+  int stream_records[G];
+  int follows[G];
+  int most_in_flight[G];
 
   // Record one test result
   task automatic finish_test(input string name);
@@ -271,17 +290,122 @@ module tb_alloc;
 
     sw_ready[g]   = (($urandom % 100) < sw_ready_pct);
 
-    // Answer last cycle's link read
+    // Answer the link read granted two cycles ago
     lnk_next[g]   = ENTRY_W'($urandom);
     lnk_double[g] = 1'b0;
-    if (resp_due[g]) begin
-      if (resp_poison[g]) begin
-        lnk_double[g] = 1'b1;
+    if (answer_valid[g] && answer_performed[g]) begin
+      if (answer_poison[g]) begin
+        lnk_double[g]  = 1'b1;
+        poison_wait[g] = 1'b1;
+        poison_age[g]  = 0;
       end else begin
-        lnk_next[g] = ENTRY_W'(link_next[g][resp_entry[g]]);
+        lnk_next[g] = ENTRY_W'(answer_next[g]);
       end
     end
-    resp_due[g] = 1'b0;
+  endtask
+
+  // Count taken records whose operation has not come out yet
+  function automatic int records_pending(input int g);
+    int count;
+    count = 0;
+    foreach (exp_close[g][i]) begin
+      if (!exp_close[g][i]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Check and perform one granted prefetch read
+  task automatic take_link_read(input int g);
+    bit valid;
+    bit performed;
+    bit poison;
+    int entry;
+    int next;
+    valid = pf_valid[g] && pf_grant[g];
+    performed = 1'b0;
+    poison = 1'b0;
+    entry = 0;
+    next = 0;
+
+    // Retire the read answered this cycle
+    if (answer_valid[g] && answer_performed[g]) begin
+      in_flight[g]--;
+    end
+
+    // Find the entry the bucket reads
+    if (valid && pf_follow[g]) begin
+      follows[g]++;
+      if (!issued_valid[g]) begin
+        report(g, "follow without a prefetch read granted in the cycle before");
+      end
+      performed = issued_valid[g] && issued_performed[g] && !issued_poison[g];
+      entry = issued_next[g];
+    end else if (valid) begin
+      performed = 1'b1;
+      entry = int'(pf_entry[g]);
+      if (answer_valid[g] && answer_performed[g] && answer_poison[g]) begin
+        report(g, $sformatf("link read of %0d issued by entry with an uncorrectable response", entry
+               ));
+      end
+    end
+    if (valid && !performed) begin
+      squashed[g]++;
+    end
+
+    // Move the head of the free list towards the pool
+    if (performed) begin
+      if ((flist[g].size() < 2) || (flist[g][0] != entry)) begin
+        report(g, $sformatf(
+               "link read of %0d, free list head %0d of %0d",
+               entry,
+               (flist[g].size() != 0) ? flist[g][0] : -1,
+               flist[g].size()
+               ));
+      end else begin
+        void'(flist[g].pop_front());
+        state[g][entry] = ST_POOL;
+        pool_count[g]++;
+      end
+      if (sw_valid[g] && sw_ready[g] && (int'(sw_entry[g]) == entry)) begin
+        report(g, $sformatf("link read of %0d in the cycle of its splice write", entry));
+      end
+      if (!link_written[g][entry]) begin
+        report(g, $sformatf("link read of %0d never written", entry));
+      end
+      in_flight[g]++;
+      if (in_flight[g] > most_in_flight[g]) begin
+        most_in_flight[g] = in_flight[g];
+      end
+      if (in_flight[g] > 2) begin
+        report(g, $sformatf("%0d prefetch reads in flight", in_flight[g]));
+      end
+      if (pool_count[g] - records_pending(g) > POOL_DEPTH) begin
+        report(g, $sformatf(
+               "pool and reads in flight hold %0d entries, %0d records pending",
+               pool_count[g],
+               records_pending(
+                   g
+               )
+               ));
+      end
+      next = link_next[g][entry];
+      if ((poisons[g] < MAX_POISON) && (($urandom % 1000) < poison_pct)) begin
+        poison = 1'b1;
+        poisons[g]++;
+      end
+    end
+
+    // Advance the reads in flight
+    answer_valid[g] = issued_valid[g];
+    answer_performed[g] = issued_performed[g];
+    answer_poison[g] = issued_poison[g];
+    answer_next[g] = issued_next[g];
+    issued_valid[g] = valid;
+    issued_performed[g] = performed;
+    issued_poison[g] = poison;
+    issued_next[g] = next;
   endtask
 
   // Check an operation against the expected stream order
@@ -442,36 +566,14 @@ module tb_alloc;
     rd_mid_expected[g] = rd_wait_expected[g];
     rd_wait[g] = 1'b0;
 
-    // Ignore a read issued from an uncorrectable pointer
-    if (pf_valid[g] && pf_grant[g] && lnk_double[g]) begin
-      squashed[g]++;
-    end else if (pf_valid[g] && pf_grant[g]) begin
-      entry = pf_follow[g] ? int'(lnk_next[g]) : int'(pf_entry[g]);
-      if ((flist[g].size() < 2) || (flist[g][0] != entry)) begin
-        report(g, $sformatf(
-               "link read of %0d, free list head %0d of %0d",
-               entry,
-               (flist[g].size() != 0) ? flist[g][0] : -1,
-               flist[g].size()
-               ));
-      end else begin
-        void'(flist[g].pop_front());
-        state[g][entry] = ST_POOL;
-        pool_count[g]++;
-      end
-      if (!link_written[g][entry]) begin
-        report(g, $sformatf("link read of %0d never written", entry));
-      end
-      resp_due[g] = 1'b1;
-      resp_entry[g] = entry;
-      resp_poison[g] = 1'b0;
-      if ((poisons[g] < MAX_POISON) && (($urandom % 1000) < poison_pct)) begin
-        resp_poison[g] = 1'b1;
-        poisons[g]++;
-        poison_wait[g] = 1'b1;
-        poison_age[g]  = 0;
-      end
+    // Compare the awaited flag of this cycle's response
+    if (pf_expect[g] !== (answer_valid[g] && answer_performed[g])) begin
+      report(g, $sformatf(
+             "awaited flag %0b, expected %0b", pf_expect[g], answer_valid[g] && answer_performed[g]
+             ));
     end
+
+    take_link_read(g);
 
     // Take a splice
     if (spl_valid[g] && spl_ready[g]) begin
@@ -547,6 +649,18 @@ module tb_alloc;
       report(g, "read refused in a cycle without a write");
     end
     stream_done[g] = stream_taken;
+
+    // Require a record taken in every cycle of the stream test
+    if (stream_on && stream_valid[g]) begin
+      if (stream_taken && !drop[g]) begin
+        stream_records[g]++;
+      end else begin
+        stream_low[g]++;
+        report(
+            g,
+            drop[g] ? "record dropped in the stream test" : "stream not ready in the stream test");
+      end
+    end
 
     // Count records that wait while the free list holds entries
     if (rate_on && stream_valid[g] && !stream_taken && !stream_item[g].is_close &&
@@ -658,7 +772,11 @@ module tb_alloc;
       spliced_total[g] = 0;
       poisons[g] = 0;
       poison_wait[g] = 1'b0;
-      resp_due[g] = 1'b0;
+      issued_valid[g] = 1'b0;
+      answer_valid[g] = 1'b0;
+      in_flight[g] = 0;
+      most_in_flight[g] = 0;
+      follows[g] = 0;
       rd_due[g] = 1'b0;
       rd_wait[g] = 1'b0;
       rd_mid[g] = 1'b0;
@@ -687,7 +805,91 @@ module tb_alloc;
     rst_n = 1'b1;
   endtask
 
+  // Allocate from one long free list at one record a cycle
+  task automatic stream_test();
+    int length;
+    bit fresh_left;
+    $display("tb_alloc: use up the fresh entries");
+    record_pct = 100;
+    close_pct = 0;
+    read_pct = 0;
+    grant_pct = 100;
+    sw_ready_pct = 100;
+    poison_pct = 0;
+    returns_on = 1'b0;
+    retarget_on = 1'b0;
+    for (int i = 0; i < ENTRIES + 1000; i++) begin
+      step();
+      fresh_left = 1'b0;
+      for (int g = 0; g < G; g++) begin
+        fresh_left |= (fresh_next[g] < ENTRIES);
+      end
+      if (!fresh_left) begin
+        break;
+      end
+    end
+    record_pct = 0;
+    run(16);
+
+    // Return one long list per group and let the pool fill
+    length = (STREAM_LIST < ENTRIES / 2) ? STREAM_LIST : ENTRIES / 2;
+    $display("tb_alloc: return a list of %0d entries to every group", length);
+    for (int g = 0; g < G; g++) begin
+      if (fresh_next[g] < ENTRIES) begin
+        report(g, $sformatf("%0d fresh entries left", ENTRIES - fresh_next[g]));
+      end
+      build_return(g, length);
+    end
+    run(STREAM_FILL);
+    for (int g = 0; g < G; g++) begin
+      if (ret_count[g].size() != 0) begin
+        report(g, "long list not taken");
+      end
+      stream_low[g] = 0;
+      stream_records[g] = 0;
+      follows[g] = 0;
+      most_in_flight[g] = 0;
+    end
+
+    // Offer a record every cycle with no walk reads
+    $display("tb_alloc: one record a cycle for %0d cycles", STREAM_CYCLES);
+    record_pct = 100;
+    stream_on  = 1'b1;
+    run(STREAM_CYCLES);
+    for (int g = 0; g < G; g++) begin
+      $display(
+          "tb_alloc: group %0d took %0d records, %0d cycles without, %0d follows, %0d reads in flight at most",
+          g, stream_records[g], stream_low[g], follows[g], most_in_flight[g]);
+      if (stream_records[g] != STREAM_CYCLES) begin
+        report(g, $sformatf("%0d records taken in %0d cycles", stream_records[g], STREAM_CYCLES));
+      end
+      stream_records[g] = 0;
+      stream_low[g] = 0;
+      keep_target[g] = ENTRIES / 2;
+    end
+
+    // Keep streaming while short lists come back to the tail
+    $display("tb_alloc: one record a cycle with lists returning for %0d cycles",
+             STREAM_RETURN_CYCLES);
+    returns_on = 1'b1;
+    run(STREAM_RETURN_CYCLES);
+    stream_on  = 1'b0;
+    record_pct = 0;
+    returns_on = 1'b0;
+    run(16);
+    for (int g = 0; g < G; g++) begin
+      $display("tb_alloc: group %0d took %0d records, %0d cycles without, %0d entries spliced", g,
+               stream_records[g], stream_low[g], spliced_total[g]);
+      if (stream_records[g] != STREAM_RETURN_CYCLES) begin
+        report(g, $sformatf(
+               "%0d records taken in %0d cycles", stream_records[g], STREAM_RETURN_CYCLES));
+      end
+    end
+    finish_test("stream");
+  endtask
+
   int seed;
+  string test_name;
   int expected_sweep;
   int watch_index;
   bit waiting;
@@ -703,7 +905,14 @@ module tb_alloc;
       void'($urandom(seed));
     end
     $display("tb_alloc: %0d groups of %0d entries", G, ENTRIES);
+    stream_on = 1'b0;
     apply_reset();
+
+    if ($value$plusargs("test=%s", test_name) && (test_name == "stream")) begin
+      stream_test();
+      $display("tb_alloc: %0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // Random traffic with returns, reads and a few uncorrectable responses
     $display("tb_alloc: random traffic for %0d cycles", RANDOM_CYCLES);

@@ -88,6 +88,10 @@ module tb_walk;
   int owner_m[NUM_GROUPS][TB_ENTRIES];
   rec_t rec_m[NUM_GROUPS][TB_ENTRIES];
   rec_t rd_stage[NUM_GROUPS];
+  logic lnk_stage_valid[NUM_GROUPS];
+  logic [ENTRY_W-1:0] lnk_stage_next[NUM_GROUPS];
+  logic lnk_stage_single[NUM_GROUPS];
+  logic lnk_stage_double[NUM_GROUPS];
   rec_t rd_late[NUM_GROUPS];
   int alloc_ptr[NUM_GROUPS];
   held_t held_m[HELD_ROWS][NUM_GROUPS];
@@ -506,20 +510,25 @@ module tb_walk;
     end
 
     if (rst_n) begin
-      // Answer link reads after one cycle and data reads after three, junk otherwise
+      // Answer link reads after two cycles and data reads after three
+      // A cycle without a response carries a random pointer and no error flag.
       for (int g = 0; g < NUM_GROUPS; g++) begin
+        lnk_stage_valid[g] <= wk_valid[g] && wk_grant[g];
         if (wk_valid[g] && wk_grant[g]) begin
           int e;
           e = int'(wk_entry[g]);
           check(link_next_m[g][e] >= 0, $sformatf("group %0d link of tail entry %0d read", g, e));
-          lnk_next[g]   <= ENTRY_W'(link_next_m[g][e] < 0 ? 0 : link_next_m[g][e]);
-          lnk_single[g] <= (link_err_m[g][e] == 1);
-          lnk_double[g] <= (link_err_m[g][e] == 2);
+          lnk_stage_next[g]   <= ENTRY_W'(link_next_m[g][e] < 0 ? 0 : link_next_m[g][e]);
+          lnk_stage_single[g] <= (link_err_m[g][e] == 1);
+          lnk_stage_double[g] <= (link_err_m[g][e] == 2);
         end else begin
-          lnk_next[g]   <= ENTRY_W'($urandom);
-          lnk_single[g] <= 1'($urandom);
-          lnk_double[g] <= 1'($urandom);
+          lnk_stage_next[g]   <= ENTRY_W'($urandom);
+          lnk_stage_single[g] <= 1'b0;
+          lnk_stage_double[g] <= 1'b0;
         end
+        lnk_next[g]   <= lnk_stage_valid[g] ? lnk_stage_next[g] : ENTRY_W'($urandom);
+        lnk_single[g] <= lnk_stage_valid[g] && lnk_stage_single[g];
+        lnk_double[g] <= lnk_stage_valid[g] && lnk_stage_double[g];
         if (rd_valid[g] && rd_grant[g]) begin
           rd_stage[g] <= rec_m[g][int'(rd_entry[g])];
         end else begin
@@ -681,11 +690,15 @@ module tb_walk;
     ev_valid = 1'b0;
     ev = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      hr_data[g]  = '0;
+      hr_data[g] = '0;
       lnk_next[g] = '0;
-      rd_data[g]  = '0;
+      rd_data[g] = '0;
       rd_stage[g] = '0;
       rd_late[g] = '0;
+      lnk_stage_valid[g] = 1'b0;
+      lnk_stage_next[g] = '0;
+      lnk_stage_single[g] = 1'b0;
+      lnk_stage_double[g] = 1'b0;
     end
     lnk_single = '0;
     lnk_double = '0;
