@@ -12,6 +12,7 @@ module tb_bucket;
   localparam int WK = 1;
   localparam int FAULT_GROUP = 1;
   localparam int CODE_W = LINK_W;
+  localparam int SCRIPT_TAIL = 6;
 
   logic clk;
   logic rst_n;
@@ -28,7 +29,9 @@ module tb_bucket;
   decide_t [NUM_GROUPS-1:0] dec;
   logic [NUM_GROUPS-1:0] pf_valid;
   logic [NUM_GROUPS-1:0][ENTRY_W-1:0] pf_entry;
+  logic [NUM_GROUPS-1:0] pf_follow;
   logic [NUM_GROUPS-1:0] pf_grant;
+  logic [NUM_GROUPS-1:0] pf_expect;
   logic [NUM_GROUPS-1:0] wk_valid;
   logic [NUM_GROUPS-1:0][ENTRY_W-1:0] wk_entry;
   logic [NUM_GROUPS-1:0] wk_grant;
@@ -59,8 +62,37 @@ module tb_bucket;
   int op_percent;
   bit read_active[NUM_GROUPS][2];
   int read_wait[NUM_GROUPS][2];
-  bit rsp_pending[NUM_GROUPS];
-  logic [ENTRY_W-1:0] rsp_expect[NUM_GROUPS];
+  int pf_target[NUM_GROUPS];
+  int follows_taken;
+  int follows_dropped;
+
+  // Link reads granted this cycle, last cycle and two cycles ago
+  typedef struct {
+    bit valid;
+    bit prefetch;
+    bit performed;
+    int entry;
+    logic [ENTRY_W-1:0] next;
+  } link_read_t;
+  link_read_t read_now [NUM_GROUPS];
+  link_read_t read_last[NUM_GROUPS];
+  link_read_t read_due [NUM_GROUPS];
+
+  // Directed reads of the fault group, one request a cycle
+  typedef struct {
+    bit prefetch;
+    bit walk;
+    bit follow;
+    bit awaited;
+    int entry;
+  } script_step_t;
+  script_step_t script[$];
+  bit script_granted[$];
+  logic [ENTRY_W-1:0] script_next[$];
+  logic script_single[$];
+  logic script_double[$];
+  int script_corrected;
+  int script_uncorrectable;
   int reads_checked;
   int decides_checked;
   int splices_taken;
@@ -75,7 +107,7 @@ module tb_bucket;
       .o_dec          (dec),
       .i_pf_valid     (pf_valid),
       .i_pf_entry     (pf_entry),
-      .i_pf_follow    ('0),
+      .i_pf_follow    (pf_follow),
       .o_pf_grant     (pf_grant),
       .i_wk_valid     (wk_valid),
       .i_wk_entry     (wk_entry),
@@ -83,7 +115,7 @@ module tb_bucket;
       .o_lnk_next     (lnk_next),
       .o_lnk_single   (lnk_single),
       .o_lnk_double   (lnk_double),
-      .i_pf_expect    ('1),
+      .i_pf_expect    (pf_expect),
       .i_sw_valid     (sw_valid),
       .i_sw_entry     (sw_entry),
       .i_sw_next      (sw_next),
@@ -126,10 +158,11 @@ module tb_bucket;
     return ($urandom_range(99) < percent);
   endfunction
 
-  // Check whether a read of an entry is outstanding
+  // Check whether a read of an entry is requested or was granted last cycle
   function automatic bit read_busy(input int g, input int entry);
-    return (read_active[g][PF] && (int'(pf_entry[g]) == entry)) ||
-        (read_active[g][WK] && (int'(wk_entry[g]) == entry));
+    return (read_active[g][PF] && (pf_target[g] == entry)) ||
+        (read_active[g][WK] && (int'(wk_entry[g]) == entry)) ||
+        (read_last[g].valid && (read_last[g].entry == entry));
   endfunction
 
   // Write a link in the model
@@ -189,7 +222,11 @@ module tb_bucket;
       read_active[g][WK] = 1'b0;
       read_wait[g][PF] = 0;
       read_wait[g][WK] = 0;
-      rsp_pending[g] = 1'b0;
+      read_now[g] = '{default: 0};
+      read_last[g] = '{default: 0};
+      read_due[g] = '{default: 0};
+      pf_follow[g] = 1'b0;
+      pf_expect[g] = 1'b0;
     end
   endtask
 
@@ -267,14 +304,35 @@ module tb_bucket;
     sw_next[g]  = ENTRY_W'($urandom_range(GROUP_ENTRIES - 1));
   endtask
 
+  // Check that a followed pointer names a settled word nobody writes
+  function automatic bit follow_ok(input int g, input int entry);
+    return link_known[g][entry] && (cycle - link_time[g][entry] >= SETTLE) &&
+        (tail_uses[g][entry] == 0) && !(sw_valid[g] && (int'(sw_entry[g]) == entry));
+  endfunction
+
   // Drive one group's link reads
   task automatic drive_reads(input int g);
     int entry;
+    // Follow the pointer of last cycle's prefetch read
+    if (!read_active[g][PF] && read_last[g].valid && read_last[g].prefetch && follow_ok(
+            g, int'(read_last[g].next)
+        ) && chance(
+            50
+        )) begin
+      read_active[g][PF] = 1'b1;
+      read_wait[g][PF] = 0;
+      pf_follow[g] = 1'b1;
+      pf_target[g] = int'(read_last[g].next);
+      pf_entry[g] = ENTRY_W'($urandom);
+    end
+
     if (!read_active[g][PF] && chance(30)) begin
       entry = pick_read_entry(g);
       if (entry >= 0) begin
         read_active[g][PF] = 1'b1;
         read_wait[g][PF] = 0;
+        pf_follow[g] = 1'b0;
+        pf_target[g] = entry;
         pf_entry[g] = ENTRY_W'(entry);
       end
     end
@@ -290,22 +348,36 @@ module tb_bucket;
     wk_valid[g] = read_active[g][WK];
   endtask
 
+  // Move the link reads on by one cycle
+  task automatic advance_reads(input int g);
+    read_due[g]  = read_last[g];
+    read_last[g] = read_now[g];
+    read_now[g]  = '{default: 0};
+  endtask
+
   // Check the registered outputs of the last cycle
   task automatic check_outputs(input int g, input bit expect_clean);
     decide_t expected;
-    if (rsp_pending[g]) begin
+    advance_reads(g);
+    if (read_due[g].valid && read_due[g].performed) begin
       reads_checked++;
-      if (lnk_next[g] !== rsp_expect[g] || lnk_single[g] || lnk_double[g]) begin
+      if (lnk_next[g] !== read_due[g].next || lnk_single[g] !== 1'b0 || lnk_double[g] !== 1'b0)
+      begin
         report($sformatf(
-               "group %0d link read: got %0d s%0b d%0b, expected %0d",
+               "group %0d link read of %0d: got %0d s%0b d%0b, expected %0d",
                g,
+               read_due[g].entry,
                lnk_next[g],
                lnk_single[g],
                lnk_double[g],
-               rsp_expect[g]
+               read_due[g].next
                ));
       end
-      rsp_pending[g] = 1'b0;
+    end else if (lnk_single[g] !== 1'b0 || lnk_double[g] !== 1'b0) begin
+      report(
+          $sformatf(
+          "group %0d error flags s%0b d%0b without a read answered", g, lnk_single[g], lnk_double[g]
+          ));
     end
     if (expect_clean && (corrected[g] || uncorrectable[g])) begin
       report($sformatf("group %0d error pulse with no fault", g));
@@ -348,15 +420,27 @@ module tb_bucket;
       report($sformatf("group %0d request left idle", g));
     end
     if (pf_grant[g]) begin
-      rsp_pending[g] = 1'b1;
-      rsp_expect[g] = link_value[g][pf_entry[g]];
+      read_now[g].valid = 1'b1;
+      read_now[g].prefetch = 1'b1;
+      read_now[g].performed = 1'b1;
+      read_now[g].entry = pf_target[g];
+      read_now[g].next = link_value[g][pf_target[g]];
       read_active[g][PF] = 1'b0;
+      if (pf_follow[g]) begin
+        follows_taken++;
+      end
+    end else if (pf_valid[g] && pf_follow[g]) begin
+      read_active[g][PF] = 1'b0;
+      follows_dropped++;
     end else if (pf_valid[g]) begin
       read_wait[g][PF]++;
     end
     if (wk_grant[g]) begin
-      rsp_pending[g] = 1'b1;
-      rsp_expect[g] = link_value[g][wk_entry[g]];
+      read_now[g].valid = 1'b1;
+      read_now[g].prefetch = 1'b0;
+      read_now[g].performed = 1'b1;
+      read_now[g].entry = int'(wk_entry[g]);
+      read_now[g].next = link_value[g][wk_entry[g]];
       read_active[g][WK] = 1'b0;
     end else if (wk_valid[g]) begin
       read_wait[g][WK]++;
@@ -370,10 +454,13 @@ module tb_bucket;
     end
   endtask
 
-  // Release a taken splice before the next drive
+  // Release a taken splice and a follow before the next drive
   task automatic retire_splice(input int g);
     if (sw_valid[g] && sw_ready[g]) begin
       sw_valid[g] = 1'b0;
+    end
+    if (!read_active[g][PF]) begin
+      pf_follow[g] = 1'b0;
     end
   endtask
 
@@ -382,6 +469,7 @@ module tb_bucket;
     @(negedge clk);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       check_outputs(g, 1'b1);
+      pf_expect[g] = read_due[g].valid && read_due[g].prefetch && read_due[g].performed;
       if (traffic) begin
         drive_op(g);
         drive_splice(g);
@@ -403,42 +491,110 @@ module tb_bucket;
 
   // Clear all inputs
   task automatic idle_inputs();
-    op_valid = '0;
-    op       = '0;
-    pf_valid = '0;
-    pf_entry = '0;
-    wk_valid = '0;
-    wk_entry = '0;
-    sw_valid = '0;
-    sw_entry = '0;
-    sw_next  = '0;
+    op_valid  = '0;
+    op        = '0;
+    pf_valid  = '0;
+    pf_entry  = '0;
+    pf_follow = '0;
+    pf_expect = '0;
+    wk_valid  = '0;
+    wk_entry  = '0;
+    sw_valid  = '0;
+    sw_entry  = '0;
+    sw_next   = '0;
+  endtask
+
+  // Add one cycle to the fault group's script
+  task automatic script_add(input bit prefetch, input bit walk, input bit follow, input int entry,
+                            input bit awaited);
+    script_step_t step;
+    step.prefetch = prefetch;
+    step.walk = walk;
+    step.follow = follow;
+    step.entry = entry;
+    step.awaited = awaited;
+    script.push_back(step);
+  endtask
+
+  // Run the script on the fault group and record its outputs each cycle
+  task automatic script_run();
+    int cycles;
+    cycles = script.size() + SCRIPT_TAIL;
+    script_granted.delete();
+    script_next.delete();
+    script_single.delete();
+    script_double.delete();
+    script_corrected = 0;
+    script_uncorrectable = 0;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      pf_valid[FAULT_GROUP]  = 1'b0;
+      pf_follow[FAULT_GROUP] = 1'b0;
+      pf_entry[FAULT_GROUP]  = ENTRY_W'($urandom);
+      wk_valid[FAULT_GROUP]  = 1'b0;
+      pf_expect[FAULT_GROUP] = 1'b0;
+      if (c < script.size()) begin
+        pf_valid[FAULT_GROUP]  = script[c].prefetch;
+        pf_follow[FAULT_GROUP] = script[c].follow;
+        if (!script[c].follow) begin
+          pf_entry[FAULT_GROUP] = ENTRY_W'(script[c].entry);
+        end
+        wk_valid[FAULT_GROUP]  = script[c].walk;
+        wk_entry[FAULT_GROUP]  = ENTRY_W'(script[c].entry);
+        pf_expect[FAULT_GROUP] = script[c].awaited;
+      end
+      script_next.push_back(lnk_next[FAULT_GROUP]);
+      script_single.push_back(lnk_single[FAULT_GROUP]);
+      script_double.push_back(lnk_double[FAULT_GROUP]);
+      script_corrected += int'(corrected[FAULT_GROUP] === 1'b1);
+      script_uncorrectable += int'(uncorrectable[FAULT_GROUP] === 1'b1);
+      if ((corrected[FAULT_GROUP] === 1'bx) || (uncorrectable[FAULT_GROUP] === 1'bx)) begin
+        report("unknown error pulse");
+      end
+      #1;
+      script_granted.push_back(pf_grant[FAULT_GROUP] || wk_grant[FAULT_GROUP]);
+    end
+    pf_valid[FAULT_GROUP]  = 1'b0;
+    pf_follow[FAULT_GROUP] = 1'b0;
+    wk_valid[FAULT_GROUP]  = 1'b0;
+    pf_expect[FAULT_GROUP] = 1'b0;
+    script.delete();
+  endtask
+
+  // Check the flags of every cycle against the cycles that answer a read
+  task automatic check_script_flags(input int single_cycle, input int double_cycle);
+    foreach (script_single[c]) begin
+      if ((script_single[c] !== (c == single_cycle)) || (script_double[c] !== (c == double_cycle)))
+      begin
+        report($sformatf("script cycle %0d: flags s%0b d%0b", c, script_single[c], script_double[c]
+               ));
+      end
+    end
   endtask
 
   // Read one link of the fault group alone
   task automatic read_fault_link(input int entry, output logic [ENTRY_W-1:0] next,
                                  output logic single, output logic double,
-                                 output logic counted_single, output logic counted_double);
-    @(negedge clk);
-    pf_valid[FAULT_GROUP] = 1'b1;
-    pf_entry[FAULT_GROUP] = ENTRY_W'(entry);
-    #1;
-    if (!pf_grant[FAULT_GROUP]) begin
+                                 output int counted_single, output int counted_double);
+    script_add(1'b1, 1'b0, 1'b0, entry, 1'b0);
+    script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+    script_add(1'b0, 1'b0, 1'b0, 0, 1'b1);
+    script_run();
+    if (!script_granted[0]) begin
       report("fault read not granted");
     end
-    @(negedge clk);
-    pf_valid[FAULT_GROUP] = 1'b0;
-    next = lnk_next[FAULT_GROUP];
-    single = lnk_single[FAULT_GROUP];
-    double = lnk_double[FAULT_GROUP];
-    @(negedge clk);
-    counted_single = corrected[FAULT_GROUP];
-    counted_double = uncorrectable[FAULT_GROUP];
+    next = script_next[2];
+    single = script_single[2];
+    double = script_double[2];
+    counted_single = script_corrected;
+    counted_double = script_uncorrectable;
+    check_script_flags(single ? 2 : -1, double ? 2 : -1);
   endtask
 
   // Find a settled entry of the fault group
-  function automatic int pick_fault_entry(input int avoid);
+  function automatic int pick_fault_entry(input int avoid, input int avoid_too);
     foreach (known_entries[FAULT_GROUP][i]) begin
-      if ((known_entries[FAULT_GROUP][i] != avoid) &&
+      if ((known_entries[FAULT_GROUP][i] != avoid) && (known_entries[FAULT_GROUP][i] != avoid_too) &&
           (tail_uses[FAULT_GROUP][known_entries[FAULT_GROUP][i]] == 0)) begin
         return known_entries[FAULT_GROUP][i];
       end
@@ -446,16 +602,38 @@ module tb_bucket;
     return -1;
   endfunction
 
+  // Flip one bit of a stored link word of the fault group
+  task automatic flip_link_bit(input int entry, input int position);
+    dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][position] =
+        ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][position];
+  endtask
+
+  // Write one link of the fault group through the splice port
+  task automatic write_fault_link(input int entry, input logic [ENTRY_W-1:0] next);
+    @(negedge clk);
+    sw_valid[FAULT_GROUP] = 1'b1;
+    sw_entry[FAULT_GROUP] = ENTRY_W'(entry);
+    sw_next[FAULT_GROUP]  = next;
+    #1;
+    if (!sw_ready[FAULT_GROUP]) begin
+      report("splice write refused on an idle pipeline");
+    end
+    model_link(FAULT_GROUP, entry, next);
+    @(negedge clk);
+    sw_valid[FAULT_GROUP] = 1'b0;
+  endtask
+
   // Main sequence
   initial begin
     logic [ENTRY_W-1:0] next;
     logic single;
     logic double;
-    logic counted_single;
-    logic counted_double;
+    int counted_single;
+    int counted_double;
     logic [ENTRY_W-1:0] expected;
     int entry;
     int other;
+    int source;
     int old_slot;
     int bit_a;
     int bit_b;
@@ -511,21 +689,24 @@ module tb_bucket;
     end
     $display("tb_bucket: %0d decides, %0d reads, %0d appended links, %0d splice writes",
              decides_checked, reads_checked, links_appended, splices_taken);
-    if ((decides_checked < 1000) || (reads_checked < 1000) || (splices_taken < 100)) begin
+    $display("tb_bucket: %0d follows taken, %0d follows not granted", follows_taken,
+             follows_dropped);
+    if ((decides_checked < 1000) || (reads_checked < 1000) || (splices_taken < 100) ||
+        (follows_taken < 100)) begin
       report("random streams too thin");
     end
     finish_test("random streams");
 
     // Fault injection, single flip
     $display("tb_bucket: single bit flip");
-    entry = pick_fault_entry(-1);
+    entry = pick_fault_entry(-1, -1);
+    expected = '0;
     if (entry < 0) begin
       report("no settled entry for the fault");
     end else begin
       expected = link_value[FAULT_GROUP][entry];
       bit_a = $urandom_range(CODE_W - 1);
-      dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][bit_a] =
-          ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][bit_a];
+      flip_link_bit(entry, bit_a);
       read_fault_link(entry, next, single, double, counted_single, counted_double);
       if ((next !== expected) || (single !== 1'b1) || (double !== 1'b0)) begin
         report($sformatf(
@@ -537,24 +718,54 @@ module tb_bucket;
                expected
                ));
       end
-      if ((counted_single !== 1'b1) || (counted_double !== 1'b0)) begin
-        report("single flip not counted as corrected");
+      if ((counted_single != 1) || (counted_double != 0)) begin
+        report(
+            $sformatf(
+            "single flip counted %0d corrected, %0d uncorrectable", counted_single, counted_double
+            ));
       end
     end
     finish_test("single bit flip");
 
+    // Count a prefetch response only while it is awaited, a walk response always
+    $display("tb_bucket: error counts of awaited and walk responses");
+    if (entry >= 0) begin
+      script_add(1'b1, 1'b0, 1'b0, entry, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_run();
+      check_script_flags(2, -1);
+      if ((script_next[2] !== expected) || (script_corrected != 0) ||
+          (script_uncorrectable != 0)) begin
+        report($sformatf(
+               "prefetch response not awaited: got %0d, counted %0d corrected",
+               script_next[2],
+               script_corrected
+               ));
+      end
+      script_add(1'b0, 1'b1, 1'b0, entry, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_run();
+      check_script_flags(2, -1);
+      if ((script_next[2] !== expected) || (script_corrected != 1) ||
+          (script_uncorrectable != 0)) begin
+        report($sformatf(
+               "walk response: got %0d, counted %0d corrected", script_next[2], script_corrected));
+      end
+    end
+    finish_test("error counts");
+
     // Fault injection, double flip
     $display("tb_bucket: double bit flip");
-    other = pick_fault_entry(entry);
+    other = pick_fault_entry(entry, -1);
     if (other < 0) begin
       report("no second settled entry for the fault");
     end else begin
       bit_a = $urandom_range(CODE_W - 1);
       bit_b = (bit_a + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
-      dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_a] =
-          ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_a];
-      dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_b] =
-          ~dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[other][bit_b];
+      flip_link_bit(other, bit_a);
+      flip_link_bit(other, bit_b);
       read_fault_link(other, next, single, double, counted_single, counted_double);
       if ((single !== 1'b0) || (double !== 1'b1)) begin
         report($sformatf(
@@ -565,28 +776,78 @@ module tb_bucket;
                double
                ));
       end
-      if ((counted_single !== 1'b0) || (counted_double !== 1'b1)) begin
-        report("double flip not counted as uncorrectable");
+      if ((counted_single != 0) || (counted_double != 1)) begin
+        report(
+            $sformatf(
+            "double flip counted %0d corrected, %0d uncorrectable", counted_single, counted_double
+            ));
       end
     end
     finish_test("double bit flip");
+
+    // Follow an uncorrectable word that points at the corrected word
+    // Check bits 1 and 2 are flipped, so the pointer bits still name the
+    // corrected word and a follow that is wrongly performed raises its flag.
+    $display("tb_bucket: follow of an uncorrectable response");
+    source = pick_fault_entry(entry, other);
+    if ((source < 0) || (entry < 0)) begin
+      report("no settled entries for the follow");
+    end else begin
+      write_fault_link(source, ENTRY_W'(entry));
+      repeat (SETTLE) @(negedge clk);
+      flip_link_bit(source, 1);
+      flip_link_bit(source, 2);
+      script_add(1'b1, 1'b0, 1'b0, source, 1'b0);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b0);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b1);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_run();
+      if (!script_granted[0] || !script_granted[1] || !script_granted[2]) begin
+        report($sformatf(
+               "follow grants %0b%0b%0b, expected 111",
+               script_granted[0],
+               script_granted[1],
+               script_granted[2]
+               ));
+      end
+      check_script_flags(-1, 2);
+      if ((script_corrected != 0) || (script_uncorrectable != 1)) begin
+        report($sformatf(
+               "follow of an uncorrectable word counted %0d corrected, %0d uncorrectable",
+               script_corrected,
+               script_uncorrectable
+               ));
+      end
+
+      // Read both words again
+      read_fault_link(entry, next, single, double, counted_single, counted_double);
+      if ((next !== expected) || (single !== 1'b1) || (counted_single != 1) ||
+          (counted_double != 0)) begin
+        report($sformatf(
+               "corrected word after the follow: got %0d s%0b, counted %0d",
+               next,
+               single,
+               counted_single
+               ));
+      end
+      read_fault_link(source, next, single, double, counted_single, counted_double);
+      if ((double !== 1'b1) || (counted_single != 0) || (counted_double != 1)) begin
+        report($sformatf(
+               "uncorrectable word after the follow: got d%0b, counted %0d", double, counted_double
+               ));
+      end
+    end
+    finish_test("follow of an uncorrectable response");
 
     // Splice write repairs the word
     $display("tb_bucket: rewrite after fault");
     if (other >= 0) begin
       expected = ENTRY_W'($urandom_range(GROUP_ENTRIES - 1));
-      @(negedge clk);
-      sw_valid[FAULT_GROUP] = 1'b1;
-      sw_entry[FAULT_GROUP] = ENTRY_W'(other);
-      sw_next[FAULT_GROUP]  = expected;
-      #1;
-      if (!sw_ready[FAULT_GROUP]) begin
-        report("splice write refused on an idle pipeline");
-      end
-      @(negedge clk);
-      sw_valid[FAULT_GROUP] = 1'b0;
+      write_fault_link(other, expected);
       read_fault_link(other, next, single, double, counted_single, counted_double);
-      if ((next !== expected) || single || double || counted_single || counted_double) begin
+      if ((next !== expected) || single || double || (counted_single != 0) ||
+          (counted_double != 0)) begin
         report(
             $sformatf(
             "rewritten link: got %0d s%0b d%0b, expected %0d clean", next, single, double, expected
