@@ -890,7 +890,13 @@ would need.
      - Neither the rate nor the single link write is visible at the ports.
        listpath_appends measures the rate, alloc checks every splice against
        its link write, and ``make formal`` proves conservation to a bounded
-       depth.
+       depth. alloc_stream offers a record to every group in every cycle for
+       2,500 cycles, taken from a free list of 2,048 entries with no walk
+       reads, and fails on any cycle in which a record is not taken or is
+       dropped. Short lists are spliced to the tail during the last 1,000
+       of these cycles. alloc answers each link read two cycles after its grant and
+       fails on a read of the list tail, on more than two reads in flight and
+       on an ``o_pf_expect`` that differs from its model.
    * - Bucket keeps a 512-crossing directory of four sublists per crossing
        (head, tail, count)
      - hit_loss_12, lane_efficiency_op, latency_target_500, latency_change
@@ -919,7 +925,11 @@ would need.
      - link_error_data flips pointer bits 0 and 1 (code positions 3 and 5),
        once in a sublist word, which then points at its own entry, and once
        in a free-list word, which then points at an entry already handed
-       out. Other bit pairs are not run.
+       out. Other bit pairs are not run. bucket_random checks that a
+       prefetch response is counted only while ``i_pf_expect`` is high and a
+       walk response always, and that a follow of an uncorrectable word, and
+       a follow of that follow, are granted but neither answered nor
+       counted.
    * - Expire decides each crossing once its window closes and splices an
        untriggered crossing back to the free lists
      - close_edge, latency_change, hit_loss_12, buffer_full
@@ -1006,7 +1016,8 @@ would need.
        cycles. overlap_stall runs two walks of overlapping windows behind a
        stalled lane (R7).
      - The number of walks in flight is not visible and no top-level test
-       counts it. The unit test walk runs ``tgr_walk`` with ``tgr_evb``. A
+       counts it. The unit test walk runs ``tgr_walk`` with ``tgr_evb`` and
+       answers each link read two cycles after its grant. A
        top-level cover would need a hierarchical path to the walk slots in
        ``dv/tb/tb_paths.svh`` and a count of cycles with four walks busy.
    * - Each walk is bounded by the bucket counts
@@ -1323,7 +1334,8 @@ in a group, because it is issued only when the prefetch pool has room for a
 second entry. The test sends no trigger and runs at 40 hits per crossing, so
 that every pool drains at close to one entry a cycle when its free list is
 first read. The list-path test listpath_flist_phantom counts the discarded
-reads at the allocator and fails when none was issued.
+reads at the allocator and fails when none was issued, and bucket_random
+checks that the bucket performs none of them.
 
 The tests of Requests that meet rely on a few readings of the ports and the
 model. The model marks the head of the service queue as possibly lost in every

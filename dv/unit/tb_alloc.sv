@@ -894,26 +894,8 @@ module tb_alloc;
   int watch_index;
   bit waiting;
 
-  initial begin
-    passed = 0;
-    failed = 0;
-    errors = 0;
-    cycle = 0;
-    sweep_on = 1'b0;
-    rate_on = 1'b0;
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    $display("tb_alloc: %0d groups of %0d entries", G, ENTRIES);
-    stream_on = 1'b0;
-    apply_reset();
-
-    if ($value$plusargs("test=%s", test_name) && (test_name == "stream")) begin
-      stream_test();
-      $display("tb_alloc: %0d passed, %0d failed", passed, failed);
-      $finish;
-    end
-
+  // Run the random and directed phases
+  task automatic default_test();
     // Random traffic with returns, reads and a few uncorrectable responses
     $display("tb_alloc: random traffic for %0d cycles", RANDOM_CYCLES);
     record_pct = 70;
@@ -1088,6 +1070,27 @@ module tb_alloc;
                leaked_total[g], squashed[g]);
     end
     finish_test("reset_random_cut");
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    cycle = 0;
+    sweep_on = 1'b0;
+    rate_on = 1'b0;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    $display("tb_alloc: %0d groups of %0d entries", G, ENTRIES);
+    stream_on = 1'b0;
+    apply_reset();
+
+    if ($value$plusargs("test=%s", test_name) && (test_name == "stream")) begin
+      stream_test();
+    end else begin
+      default_test();
+    end
 
     $display("tb_alloc: %0d passed, %0d failed", passed, failed);
     $finish;
