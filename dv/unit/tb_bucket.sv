@@ -91,6 +91,8 @@ module tb_bucket;
   logic [ENTRY_W-1:0] script_next[$];
   logic script_single[$];
   logic script_double[$];
+  logic script_corrected_pulse[$];
+  logic script_uncorrectable_pulse[$];
   int script_corrected;
   int script_uncorrectable;
   int reads_checked;
@@ -524,6 +526,8 @@ module tb_bucket;
     script_next.delete();
     script_single.delete();
     script_double.delete();
+    script_corrected_pulse.delete();
+    script_uncorrectable_pulse.delete();
     script_corrected = 0;
     script_uncorrectable = 0;
     for (int c = 0; c < cycles; c++) begin
@@ -546,6 +550,8 @@ module tb_bucket;
       script_next.push_back(lnk_next[FAULT_GROUP]);
       script_single.push_back(lnk_single[FAULT_GROUP]);
       script_double.push_back(lnk_double[FAULT_GROUP]);
+      script_corrected_pulse.push_back(corrected[FAULT_GROUP]);
+      script_uncorrectable_pulse.push_back(uncorrectable[FAULT_GROUP]);
       script_corrected += int'(corrected[FAULT_GROUP] === 1'b1);
       script_uncorrectable += int'(uncorrectable[FAULT_GROUP] === 1'b1);
       if ((corrected[FAULT_GROUP] === 1'bx) || (uncorrectable[FAULT_GROUP] === 1'bx)) begin
@@ -572,6 +578,21 @@ module tb_bucket;
     end
   endtask
 
+  // Check that each count pulses exactly in the cycle after the response it counts
+  task automatic check_script_counts(input int corrected_cycle, input int uncorrectable_cycle);
+    foreach (script_corrected_pulse[c]) begin
+      if ((script_corrected_pulse[c] !== (c == corrected_cycle)) ||
+          (script_uncorrectable_pulse[c] !== (c == uncorrectable_cycle))) begin
+        report($sformatf(
+               "script cycle %0d: counts c%0b u%0b",
+               c,
+               script_corrected_pulse[c],
+               script_uncorrectable_pulse[c]
+               ));
+      end
+    end
+  endtask
+
   // Read one link of the fault group alone
   task automatic read_fault_link(input int entry, output logic [ENTRY_W-1:0] next,
                                  output logic single, output logic double,
@@ -589,6 +610,7 @@ module tb_bucket;
     counted_single = script_corrected;
     counted_double = script_uncorrectable;
     check_script_flags(single ? 2 : -1, double ? 2 : -1);
+    check_script_counts(single ? 3 : -1, double ? 3 : -1);
   endtask
 
   // Find a settled entry of the fault group
@@ -735,6 +757,7 @@ module tb_bucket;
       script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
       script_run();
       check_script_flags(2, -1);
+      check_script_counts(-1, -1);
       if ((script_next[2] !== expected) || (script_corrected != 0) ||
           (script_uncorrectable != 0)) begin
         report($sformatf(
@@ -748,6 +771,7 @@ module tb_bucket;
       script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
       script_run();
       check_script_flags(2, -1);
+      check_script_counts(3, -1);
       if ((script_next[2] !== expected) || (script_corrected != 1) ||
           (script_uncorrectable != 0)) begin
         report($sformatf(
@@ -812,6 +836,7 @@ module tb_bucket;
                ));
       end
       check_script_flags(-1, 2);
+      check_script_counts(-1, 3);
       if ((script_corrected != 0) || (script_uncorrectable != 1)) begin
         report($sformatf(
                "follow of an uncorrectable word counted %0d corrected, %0d uncorrectable",
