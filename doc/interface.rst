@@ -381,9 +381,9 @@ Counters are 32 bits and saturate. A COUNTER_CLEAR write wins over
 increments in the same cycle.
 
 CORRECTED and UNCORRECTABLE count only the link words that the design uses.
-The free-list prefetch reads the next word in the cycle the previous word
-arrives, and when that previous word is uncorrectable the read is discarded.
-A discarded read is not counted, whatever error its word holds.
+The free-list prefetch reads ahead of the words it has checked, so when a
+word is uncorrectable, the reads that followed its pointer are discarded
+and never reach the link RAM. A discarded read is not counted.
 
 Unaligned addresses count as unmapped, ``i_pprot`` is ignored, and
 ``o_prdata`` is 0 outside a read access phase.

@@ -54,13 +54,15 @@ The list protocol was model-checked before the list units were written
   append writes it.
 * The prefetch keeps up to two link reads in flight, so a group allocates
   one entry a cycle from its free list although a response arrives two
-  cycles after its read. Each read is counted against the room of the pool
-  while it is in flight, and a read of list position ``p`` (the head is
-  position 0) is issued only while the list holds at least ``p + 2``
-  entries, so the prefetch never reads the tail, which a splice may write
-  in the same cycle. When a response is uncorrectable, the read issued in
-  the cycle before and any read issued in its own cycle are squashed. The
-  bucket performs neither of them and leaves them out of the error counts.
+  cycles after its read. With no read in flight it reads the head, and
+  every other read follows the latest response. Each read is counted
+  against the room of the pool while it is in flight, and a read of list
+  position ``p`` (the head is position 0) is issued only while the list
+  holds at least ``p + 2`` entries, so the prefetch never reads the tail,
+  which a splice may write in the same cycle. When a response is
+  uncorrectable, the read issued in the cycle before and any read issued in
+  its own cycle are squashed. The bucket performs neither of them and
+  leaves them out of the error counts.
 * The link write is registered before the RAM. A read of the word in the
   cycle the write lands is answered from the write register, so a write
   taken in cycle ``N`` is seen by every read from cycle ``N + 1`` on.
@@ -152,13 +154,16 @@ Link read (tgr_alloc prefetch and tgr_walk to tgr_bucket, per group)
    check, with the pointer corrected. ``o_lnk_single`` and ``o_lnk_double``
    are low in a cycle that answers no performed read.
 
-   With ``i_pf_follow`` set in cycle ``N + 1``, the prefetch reads the entry
-   named by the response to the prefetch read granted in cycle ``N``
-   instead of ``i_pf_entry``. The bucket takes that pointer from its
-   decoder, a cycle before it reaches ``o_lnk_next``, so the loop from the
-   link RAM back to its address stays inside the bucket. A follow is
-   granted as any prefetch read, but the bucket does not perform it when
-   the response it follows is uncorrectable or was itself not performed.
+   With ``i_pf_follow`` set, the prefetch reads the entry named by the
+   response to the latest prefetch read instead of ``i_pf_entry``. That read
+   was granted in the previous cycle or, when the walk was granted then, in
+   the cycle before. The bucket takes the pointer of a read of the previous
+   cycle from its decoder, a cycle before it reaches ``o_lnk_next``, so the
+   loop from the link RAM back to its address stays inside the bucket, and
+   the pointer of a read two cycles back from its response register. A
+   follow is granted as any prefetch read, but the bucket does not perform
+   it when the response it follows is uncorrectable or was itself not
+   performed.
    The allocator squashes exactly these reads. ``i_pf_expect`` is high in
    the cycle of a response that answers a prefetch read the allocator still
    waits for, and only such prefetch responses and every walk response

@@ -172,18 +172,17 @@ module tgr_alloc_group
   end
 
   // Issue prefetch read
-  // With only the read of two cycles ago in flight, its pointer is on
-  // i_lnk_next and no read is issued, because that pointer must not reach
-  // o_pf_entry in the same cycle. A read of list position read_count needs
+  // Every read after the first follows the latest response, which the bucket
+  // takes from its decoder or its response register, so no pointer on
+  // i_lnk_next reaches o_pf_entry. A read of list position read_count needs
   // two more entries than that, so it never reads the tail, which a splice
   // may write in the same cycle.
   assign read_count = POOL_COUNT_W'(read_first_r) + POOL_COUNT_W'(read_second_r);
   assign read_room = (pool_count + read_count) < POOL_FULL;
   assign read_need = TWO_ENTRIES + COUNT_W'(read_count);
-  assign o_pf_valid = read_room && !cut_wait_r && (read_first_r || !read_second_r) &&
-      (count_r >= read_need);
+  assign o_pf_valid = read_room && !cut_wait_r && (count_r >= read_need);
   assign o_pf_entry = head_r;
-  assign o_pf_follow = read_first_r;
+  assign o_pf_follow = read_first_r || read_second_r;
   assign o_pf_expect = read_second_r;
 
   // Squash reads behind a bad pointer
@@ -432,8 +431,8 @@ module tgr_alloc_group
 
   // Keep the list state of each issue
   always_ff @(posedge i_clk) begin
-    issue_follow_r   <= o_pf_follow;
-    issue_entry_r    <= o_pf_entry;
+    issue_follow_r   <= read_first_r;
+    issue_entry_r    <= (read_second_r && !read_first_r) ? i_lnk_next : o_pf_entry;
     issue_tail_r     <= tail_r;
     issue_sw_valid_r <= o_sw_valid;
     issue_sw_entry_r <= o_sw_entry;
@@ -441,8 +440,10 @@ module tgr_alloc_group
   end
 
   // Name the entry of the read granted last cycle
-  // A followed read learns its entry only when the pointer it followed
-  // arrives on i_lnk_next, and it was performed only if that pointer is good.
+  // A read that followed the decoder learns its entry only when the pointer
+  // it followed arrives on i_lnk_next, and it was performed only if that
+  // pointer is good. A read that followed the response register took the
+  // pointer on i_lnk_next in its own cycle.
   assign first_performed = read_first_r && (!issue_follow_r || resp_good);
   assign first_entry = issue_follow_r ? i_lnk_next : issue_entry_r;
 
@@ -504,10 +505,6 @@ module tgr_alloc_group
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_first_r && issue_follow_r |-> read_second_r)
   else $error("tgr_alloc_group: followed read not in flight");
-
-  a_follow_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_follow |-> read_first_r)
-  else $error("tgr_alloc_group: follow without a read granted in the previous cycle");
 
   // Check reads the bucket performed
   a_read_not_tail :

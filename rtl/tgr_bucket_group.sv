@@ -76,6 +76,7 @@ module tgr_bucket_group
   logic       [    CODE_W-1:0] lnk_wr_code;
   logic                        lnk_rd_en;
   logic                        follow_read;
+  logic       [   ENTRY_W-1:0] follow_next;
   logic                        pf_read;
   logic       [   ENTRY_W-1:0] pf_addr;
   logic       [   ENTRY_W-1:0] lnk_rd_addr;
@@ -249,17 +250,21 @@ module tgr_bucket_group
   end
 
   // Share link read port
-  // A prefetch read that follows the previous prefetch takes its address from
-  // the decoder, a cycle before the pointer leaves on o_lnk_next, so the loop
-  // from the RAM output back to its address stays inside this unit. The
+  // A prefetch read follows the latest prefetch response. When that read was
+  // granted in the previous cycle, the pointer is taken from the decoder, a
+  // cycle before it leaves on o_lnk_next, so the loop from the RAM output
+  // back to its address stays inside this unit. When the walk took the
+  // previous cycle, the pointer is taken from the response register. The
   // follow is granted even when that pointer is bad or was never read, and
   // only its read enable is dropped, which keeps the grant off the decoder.
-  assign o_pf_grant  = i_pf_valid && (!i_wk_valid || !prio_walk_r);
-  assign o_wk_grant  = i_wk_valid && (!i_pf_valid || prio_walk_r);
-  assign follow_read = rsp_valid_r && rsp_prefetch_r && !dec_double;
-  assign pf_read     = o_pf_grant && (!i_pf_follow || follow_read);
-  assign lnk_rd_en   = pf_read || o_wk_grant;
-  assign pf_addr     = i_pf_follow ? dec_next : i_pf_entry;
+  assign o_pf_grant = i_pf_valid && (!i_wk_valid || !prio_walk_r);
+  assign o_wk_grant = i_wk_valid && (!i_pf_valid || prio_walk_r);
+  assign follow_read = rsp_prefetch_r ? (rsp_valid_r && !dec_double) :
+      (lnk_prefetch_r && !lnk_double_r);
+  assign follow_next = rsp_prefetch_r ? dec_next : lnk_next_r;
+  assign pf_read = o_pf_grant && (!i_pf_follow || follow_read);
+  assign lnk_rd_en = pf_read || o_wk_grant;
+  assign pf_addr = i_pf_follow ? follow_next : i_pf_entry;
   assign lnk_rd_addr = o_pf_grant ? pf_addr : i_wk_entry;
 
   always_ff @(posedge i_clk) begin
@@ -387,20 +392,27 @@ module tgr_bucket_group
 
   a_follow_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_pf_valid && i_pf_follow |-> rsp_prefetch_r)
+                   i_pf_valid && i_pf_follow |-> rsp_prefetch_r || $past(
+      o_pf_grant, 2
+  ))
   else $error("tgr_bucket_group: prefetch read follows no prefetch grant");
 
   a_follow_pointer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pf_read && i_pf_follow |=> lnk_prefetch_r && (o_lnk_next == $past(
+                   pf_read && i_pf_follow && rsp_prefetch_r |=> lnk_prefetch_r && (o_lnk_next == $past(
       lnk_rd_addr
   )))
   else $error("tgr_bucket_group: followed pointer differs from its response");
 
+  a_follow_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pf_read && i_pf_follow && !rsp_prefetch_r |-> lnk_prefetch_r && (lnk_rd_addr == o_lnk_next))
+  else $error("tgr_bucket_group: late follow reads another pointer than the response");
+
   a_follow_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pf_grant && i_pf_follow && !(rsp_valid_r && rsp_prefetch_r && !dec_double)
-                   |-> !lnk_rd_en)
+                   o_pf_grant && i_pf_follow && !(rsp_prefetch_r ? rsp_valid_r && !dec_double :
+                   lnk_prefetch_r && !lnk_double_r) |-> !lnk_rd_en)
   else $error("tgr_bucket_group: follow of a bad or skipped read performed");
 
   a_response_delay :
