@@ -21,6 +21,16 @@ module tb_listpath;
     int expect_entry;
   } tb_item_t;
 
+  typedef struct packed {
+    int   granted;
+    int   row;
+    int   entry;
+    int   position;
+    int   total;
+    logic cancelled;
+    rec_t record;
+  } tb_step_t;
+
   logic clk;
   logic rst_n;
 
@@ -252,6 +262,7 @@ module tb_listpath;
   bit lost[G][ENTRIES];
   bit tag_of[G][ENTRIES];
   int flist[G][$];
+  bit in_flist[G][ENTRIES];
   int outside[G];
   int leaked[G];
   int last_diff[G];
@@ -259,6 +270,14 @@ module tb_listpath;
   bit inj_active[G];
   int single_flips[G];
   int squash_entry[G];
+
+  // Link reads of the last two cycles, index 0 granted last cycle
+  bit pf_go[G][2];
+  bit pf_follows[G][2];
+  bit pf_done[G][2];
+  int pf_addr[G][2];
+  int pf_tail[G][2];
+  bit wk_go[G][2];
 
   // Walk side
   int jobs[$];
@@ -270,19 +289,12 @@ module tb_listpath;
   bit walk_busy;
   int walk_row;
   bit ch_active[G];
-  bit ch_pending[G];
   int ch_cur[G];
   int ch_left[G];
-  int ch_expect[G];
   int ch_done[G];
-  bit data_due[G];
-  int data_row[G];
-  int data_entry[G];
-  rec_t data_expect[G];
-  bit late_due[G];
-  int late_row[G];
-  int late_entry[G];
-  rec_t late_expect[G];
+  int ch_total[G];
+  tb_step_t link_q[G][$];
+  tb_step_t data_q[G][$];
   bit held_trunc[HELD_ROWS][G];
   int walk_fault[G];
   int trunc_leak_total;
@@ -435,14 +447,21 @@ module tb_listpath;
       corrected_count[g] = 0;
       uncorrectable_count[g] = 0;
       squash_seen[g] = 0;
+      for (int i = 0; i < 2; i++) begin
+        pf_go[g][i] = 1'b0;
+        pf_follows[g][i] = 1'b0;
+        pf_done[g][i] = 1'b0;
+        pf_addr[g][i] = NO_ENTRY;
+        pf_tail[g][i] = NO_ENTRY;
+        wk_go[g][i] = 1'b0;
+      end
       ch_active[g] = 1'b0;
-      ch_pending[g] = 1'b0;
       ch_cur[g] = 0;
       ch_left[g] = 0;
-      ch_expect[g] = 0;
       ch_done[g] = 0;
-      data_due[g] = 1'b0;
-      late_due[g] = 1'b0;
+      ch_total[g] = 0;
+      link_q[g].delete();
+      data_q[g].delete();
       walk_fault[g] = NO_ENTRY;
       next_data[g] = '0;
       drops[g] = 0;
@@ -462,6 +481,7 @@ module tb_listpath;
         live[g][e] = 1'b0;
         lost[g][e] = 1'b0;
         tag_of[g][e] = 1'b0;
+        in_flist[g][e] = 1'b0;
       end
     end
     clear_figures();
@@ -606,6 +626,16 @@ module tb_listpath;
     trunc_leak_total += int'(m.leaked);
   endfunction
 
+  // Check the address of a performed prefetch read
+  // The list is read from its head towards its tail, and never at the tail.
+  function automatic void check_pf_read(input int g, input int e, input int tail);
+    if ((e < 0) || (e >= ENTRIES) || !in_flist[g][e]) begin
+      report($sformatf("group %0d prefetch read of entry %0d outside the free list", g, e));
+    end else if (e == tail) begin
+      report($sformatf("group %0d prefetch read of the free-list tail %0d", g, e));
+    end
+  endfunction
+
   // Sample every handshake of the cycle before the clock edge
   task automatic observe();
     bit took_record[G];
@@ -618,6 +648,7 @@ module tb_listpath;
     int diff;
     int spliced[G];
     bit matched;
+    bit answered;
 
     for (int g = 0; g < G; g++) begin
       spliced[g] = 0;
@@ -634,7 +665,67 @@ module tb_listpath;
                free_count[g]
                ));
       end
-      last_diff[g]   = diff;
+      last_diff[g] = diff;
+
+      // Check the response to the read granted two cycles ago
+      answered = (pf_go[g][1] && pf_done[g][1]) || wk_go[g][1];
+      if (!answered && (lnk_single[g] || lnk_double[g])) begin
+        report($sformatf(
+               "group %0d link response flags single %0b double %0b answer no performed read",
+               g,
+               lnk_single[g],
+               lnk_double[g]
+               ));
+      end
+      if (pf_expect[g] != (pf_go[g][1] && pf_done[g][1])) begin
+        report($sformatf(
+               "group %0d prefetch expect %0b, prefetch read granted %0b and performed %0b",
+               g,
+               pf_expect[g],
+               pf_go[g][1],
+               pf_done[g][1]
+               ));
+      end
+
+      // Resolve the follow granted last cycle
+      // Its address is the pointer of the response just checked, and it is
+      // not performed when that response is uncorrectable or was not performed.
+      if (pf_go[g][0] && pf_follows[g][0]) begin
+        if (!pf_go[g][1]) begin
+          report($sformatf("group %0d follow granted without a prefetch read before it", g));
+          pf_done[g][0] = 1'b0;
+        end else begin
+          pf_done[g][0] = pf_done[g][1] && !lnk_double[g];
+          if (pf_done[g][1]) begin
+            pf_addr[g][0] = int'(lnk_next[g]);
+          end
+          if (pf_done[g][0]) begin
+            check_pf_read(g, pf_addr[g][0], pf_tail[g][0]);
+          end else if ((pf_addr[g][0] != NO_ENTRY) && (pf_addr[g][0] == squash_entry[g])) begin
+            squash_seen[g]++;
+          end
+        end
+      end
+
+      // Shift the link read grants
+      pf_go[g][1] = pf_go[g][0];
+      pf_follows[g][1] = pf_follows[g][0];
+      pf_done[g][1] = pf_done[g][0];
+      pf_addr[g][1] = pf_addr[g][0];
+      pf_tail[g][1] = pf_tail[g][0];
+      wk_go[g][1] = wk_go[g][0];
+      pf_go[g][0] = pf_valid[g] && pf_grant[g];
+      pf_follows[g][0] = pf_follow[g];
+      pf_done[g][0] = 1'b1;
+      pf_addr[g][0] = pf_follow[g] ? NO_ENTRY : int'(pf_entry[g]);
+      pf_tail[g][0] = (flist[g].size() != 0) ? flist[g][$] : NO_ENTRY;
+      wk_go[g][0] = wk_valid[g] && wk_grant[g];
+      if (pf_go[g][0] && wk_go[g][0]) begin
+        report($sformatf("group %0d granted a prefetch and a walk link read together", g));
+      end
+      if (pf_go[g][0] && !pf_follow[g]) begin
+        check_pf_read(g, pf_addr[g][0], pf_tail[g][0]);
+      end
 
       // Count read and write overlap
       took_record[g] = stream_valid[g] && stream_ready[g] && !stream_item[g].is_close && !drop[g];
@@ -756,6 +847,7 @@ module tb_listpath;
             if (n >= 0) begin
               flist[g].delete(n);
             end
+            in_flist[g][e] = 1'b0;
             if (open_l[g][s].count == 0) begin
               open_l[g][s].head = ENTRY_W'(e);
             end else begin
@@ -829,6 +921,7 @@ module tb_listpath;
           for (int k = 0; k < int'(l.count); k++) begin
             live[g][e] = 1'b0;
             flist[g].push_back(e);
+            in_flist[g][e] = 1'b1;
             e = mnext[g][e];
           end
         end
@@ -856,6 +949,7 @@ module tb_listpath;
         end
         for (int k = 0; (k < n) && (flist[g].size() != 0); k++) begin
           e = flist[g].pop_back();
+          in_flist[g][e] = 1'b0;
           lost[g][e] = 1'b1;
         end
         outside[g] += n;
@@ -876,14 +970,6 @@ module tb_listpath;
         if ((inj_entry[g] == NO_ENTRY) && (walk_fault[g] == NO_ENTRY)) begin
           report($sformatf("group %0d uncorrectable link with no fault injected", g));
         end
-      end
-
-      // Count prefetch reads issued behind an uncorrectable response
-      // A read that follows the response takes the decoded pointer as its
-      // address inside the bucket.
-      if (pf_valid[g] && pf_grant[g] && lnk_double[g] && (squash_entry[g] != NO_ENTRY) &&
-          (int'(pf_follow[g] ? lnk_next[g] : pf_entry[g]) == squash_entry[g])) begin
-        squash_seen[g]++;
       end
     end
 
@@ -933,9 +1019,27 @@ module tb_listpath;
     end
     for (int g = 0; g < G; g++) begin
       if (rd_valid[g] && rd_grant[g] && (!wk_valid[g] || wk_grant[g])) begin
-        ch_pending[g] = 1'b1;
+        tb_step_t step;
         ch_left[g]--;
         ch_done[g]++;
+        step.granted = cycle;
+        step.row = walk_row;
+        step.entry = ch_cur[g];
+        step.position = ch_done[g];
+        step.total = ch_total[g];
+        step.cancelled = 1'b0;
+        step.record = entry_rec[g][ch_cur[g]];
+        data_q[g].push_back(step);
+        if (wk_valid[g]) begin
+          link_q[g].push_back(step);
+        end
+
+        // Step on from the model, the link is checked when it arrives
+        if (ch_left[g] == 0) begin
+          ch_active[g] = 1'b0;
+        end else begin
+          ch_cur[g] = mnext[g][ch_cur[g]];
+        end
       end
     end
     if (wmsg_valid && wmsg_ready) begin
@@ -960,6 +1064,54 @@ module tb_listpath;
       end
     end
   endtask
+
+  // Check the link of one walk step, and cut the walk at a bad link
+  function automatic void check_link(input int g, input tb_step_t step);
+    if (lnk_double[g]) begin
+      if (step.entry != walk_fault[g]) begin
+        report($sformatf(
+               "row %0d group %0d uncorrectable link at entry %0d", step.row, g, step.entry));
+      end else begin
+        walk_msg_t m;
+        m = '0;
+        m.is_trunc = 1'b1;
+        m.row = HELD_W'(step.row);
+        m.group = GROUP_W'(g);
+        m.tail = ENTRY_W'(step.entry);
+        m.count = COUNT_W'(step.position);
+        m.leaked = COUNT_W'(step.total - step.position);
+        msgq.push_back(m);
+        $display("tb_listpath: row %0d group %0d cut at entry %0d after %0d entries, %0d leaked",
+                 step.row, g, step.entry, step.position, step.total - step.position);
+      end
+      cancel_steps(g, step.granted);
+    end else if (int'(lnk_next[g]) != mnext[g][step.entry]) begin
+      report($sformatf(
+             "row %0d group %0d link of entry %0d reads %0d, model %0d",
+             step.row,
+             g,
+             step.entry,
+             lnk_next[g],
+             mnext[g][step.entry]
+             ));
+      cancel_steps(g, step.granted);
+    end
+  endfunction
+
+  // Stop a chain and drop its steps issued after the given cycle
+  function automatic void cancel_steps(input int g, input int granted);
+    ch_active[g] = 1'b0;
+    foreach (link_q[g][i]) begin
+      if (link_q[g][i].granted > granted) begin
+        link_q[g][i].cancelled = 1'b1;
+      end
+    end
+    foreach (data_q[g][i]) begin
+      if (data_q[g][i].granted > granted) begin
+        data_q[g][i].cancelled = 1'b1;
+      end
+    end
+  endfunction
 
   // Take responses and drive the next cycle
   task automatic drive();
@@ -1005,68 +1157,33 @@ module tb_listpath;
 
     // Check records read three cycles ago
     for (int k = 0; k < G; k++) begin
-      if (late_due[k]) begin
-        if (rd_data[k] != late_expect[k]) begin
+      if ((data_q[k].size() != 0) && (data_q[k][0].granted + 3 <= cycle)) begin
+        tb_step_t step;
+        step = data_q[k].pop_front();
+        if (step.granted + 3 != cycle) begin
+          report($sformatf("group %0d data read of entry %0d checked late", k, step.entry));
+        end else if (!step.cancelled && (rd_data[k] != step.record)) begin
           report($sformatf(
                  "row %0d group %0d entry %0d read %h, stored %h",
-                 late_row[k],
+                 step.row,
                  k,
-                 late_entry[k],
+                 step.entry,
                  rd_data[k],
-                 late_expect[k]
+                 step.record
                  ));
         end
       end
-      late_due[k] = data_due[k];
-      late_row[k] = data_row[k];
-      late_entry[k] = data_entry[k];
-      late_expect[k] = data_expect[k];
-      data_due[k] = 1'b0;
     end
 
-    // Finish chain steps granted last cycle
+    // Check links read two cycles ago
     for (int k = 0; k < G; k++) begin
-      if (ch_pending[k]) begin
-        ch_pending[k] = 1'b0;
-        if (ch_cur[k] != ch_expect[k]) begin
-          report($sformatf(
-                 "row %0d group %0d walked entry %0d, model entry %0d",
-                 walk_row,
-                 k,
-                 ch_cur[k],
-                 ch_expect[k]
-                 ));
-          ch_active[k] = 1'b0;
-        end else begin
-          data_due[k] = 1'b1;
-          data_row[k] = walk_row;
-          data_entry[k] = ch_cur[k];
-          data_expect[k] = entry_rec[k][ch_cur[k]];
-          if (ch_left[k] == 0) begin
-            ch_active[k] = 1'b0;
-          end else if (lnk_double[k]) begin
-            if (ch_cur[k] != walk_fault[k]) begin
-              report($sformatf(
-                     "row %0d group %0d uncorrectable link at entry %0d", walk_row, k, ch_cur[k]));
-            end else begin
-              walk_msg_t m;
-              m = '0;
-              m.is_trunc = 1'b1;
-              m.row = HELD_W'(walk_row);
-              m.group = GROUP_W'(k);
-              m.tail = ENTRY_W'(ch_cur[k]);
-              m.count = COUNT_W'(ch_done[k]);
-              m.leaked = COUNT_W'(ch_left[k]);
-              msgq.push_back(m);
-              $display(
-                  "tb_listpath: row %0d group %0d cut at entry %0d after %0d entries, %0d leaked",
-                  walk_row, k, ch_cur[k], ch_done[k], ch_left[k]);
-            end
-            ch_active[k] = 1'b0;
-          end else begin
-            ch_cur[k] = int'(lnk_next[k]);
-            ch_expect[k] = mnext[k][ch_expect[k]];
-          end
+      if ((link_q[k].size() != 0) && (link_q[k][0].granted + 2 <= cycle)) begin
+        tb_step_t step;
+        step = link_q[k].pop_front();
+        if (step.granted + 2 != cycle) begin
+          report($sformatf("group %0d link read of entry %0d checked late", k, step.entry));
+        end else if (!step.cancelled) begin
+          check_link(k, step);
         end
       end
     end
@@ -1074,7 +1191,7 @@ module tb_listpath;
     // Report a finished row
     idle = 1'b1;
     for (int k = 0; k < G; k++) begin
-      idle &= !ch_active[k];
+      idle &= !ch_active[k] && (link_q[k].size() == 0) && (data_q[k].size() == 0);
     end
     if (walk_busy && idle) begin
       walk_msg_t m;
@@ -1092,10 +1209,9 @@ module tb_listpath;
       next_loaded = 1'b0;
       for (int k = 0; k < G; k++) begin
         ch_active[k] = (next_data[k].list.count != 0);
-        ch_pending[k] = 1'b0;
         ch_cur[k] = int'(next_data[k].list.head);
         ch_left[k] = int'(next_data[k].list.count);
-        ch_expect[k] = int'(held_l[walk_row][k].head);
+        ch_total[k] = ch_left[k];
         ch_done[k] = 0;
       end
     end
@@ -1104,7 +1220,7 @@ module tb_listpath;
     for (int k = 0; k < G; k++) begin
       rd_valid[k] = 1'b0;
       wk_valid[k] = 1'b0;
-      if (ch_active[k] && !ch_pending[k] && chance(walk_pct)) begin
+      if (ch_active[k] && chance(walk_pct)) begin
         rd_valid[k] = 1'b1;
         rd_entry[k] = ENTRY_W'(ch_cur[k]);
         wk_valid[k] = (ch_left[k] > 1);
@@ -1813,9 +1929,10 @@ module tb_listpath;
     phase_end();
 
     // Cut one free list per round
-    // The word after the cut is read in the cycle the cut is found and then
-    // discarded. It holds one flipped bit in the first round and two in the
-    // second, and must not be counted in either.
+    // The word after the cut is read in the cycle before the cut is found,
+    // and the bucket must not perform that read. It holds one flipped bit in
+    // the first round and two in the second, and must not be counted in
+    // either.
     for (int round = 0; round < 2; round++) begin
       fg = 1 + round;
       phase_begin($sformatf("flist_phantom group %0d", fg));
