@@ -622,7 +622,9 @@ module tgr_formal_listpath
     logic       [     COUNT_W-1:0] fresh;
     logic       [     COUNT_W-1:0] listed;
     logic                          empty;
-    logic                          read_wait;
+    logic                          read_first;
+    logic                          read_second;
+    logic       [POOL_COUNT_W-1:0] reads;
     logic                          cut_wait;
     logic       [POOL_COUNT_W-1:0] pooled;
     logic                          s1_valid;
@@ -646,16 +648,21 @@ module tgr_formal_listpath
     assign fresh = u_alloc.g_group[g].u_group.fresh_r;
     assign listed = u_alloc.g_group[g].u_group.count_r;
     assign empty = u_alloc.g_group[g].u_group.empty_r;
-    assign read_wait = u_alloc.g_group[g].u_group.read_wait_r;
+    assign read_first = u_alloc.g_group[g].u_group.read_first_r;
+    assign read_second = u_alloc.g_group[g].u_group.read_second_r;
+    assign reads = POOL_COUNT_W'(read_first) + POOL_COUNT_W'(read_second);
     assign cut_wait = u_alloc.g_group[g].u_group.cut_wait_r;
     assign pooled = u_alloc.g_group[g].u_group.pool_count;
 
     // Check free-list flags and pool room
+    // The reads in flight hold list positions 0 and 1, and a read of
+    // position p was issued on a list of at least p + 2 entries.
     assign inv_fresh_range[g] = (fresh <= COUNT_W'(GROUP_ENTRIES));
     assign inv_empty_flag[g] = (empty == (listed == '0));
-    assign inv_read_list[g] = !(read_wait || cut_wait) || (listed >= COUNT_W'(2));
-    assign inv_read_alone[g] = !(read_wait && cut_wait);
-    assign inv_pool_room[g] = (pooled + POOL_COUNT_W'(read_wait) + POOL_COUNT_W'(cut_wait) <=
+    assign inv_read_list[g] = ((reads == '0) || (listed >= COUNT_W'(reads) + COUNT_W'(1))) &&
+        (!cut_wait || (listed >= COUNT_W'(2)));
+    assign inv_read_alone[g] = (reads == '0) || !cut_wait;
+    assign inv_pool_room[g] = (pooled + reads + POOL_COUNT_W'(cut_wait) <=
                                POOL_COUNT_W'(POOL_DEPTH));
 
     // Read bucket stages
@@ -1029,18 +1036,19 @@ module tgr_formal_listpath
 
     a_read_list :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_invariant[g].read_wait || g_invariant[g].cut_wait |->
-        g_invariant[g].listed >= COUNT_W'(2))
+        (g_invariant[g].reads != '0) || g_invariant[g].cut_wait |->
+        (int'(g_invariant[g].listed) >= int'(g_invariant[g].reads) + 1) &&
+        (int'(g_invariant[g].listed) >= 2))
     else $error("tgr_formal_listpath: prefetch of group %0d on a short list", g);
 
     a_read_alone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_invariant[g].read_wait |-> !g_invariant[g].cut_wait)
+        (g_invariant[g].reads != '0) |-> !g_invariant[g].cut_wait)
     else $error("tgr_formal_listpath: prefetch of group %0d while a cut waits", g);
 
     a_pool_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(g_invariant[g].pooled) + int'(g_invariant[g].read_wait) +
+        int'(g_invariant[g].pooled) + int'(g_invariant[g].reads) +
         int'(g_invariant[g].cut_wait) <= POOL_DEPTH)
     else $error("tgr_formal_listpath: pool of group %0d overbooked", g);
 
