@@ -89,8 +89,9 @@ The conservation count reads unit state by hierarchical name: the fresh
 pointer, pool flags and list count of ``tgr_alloc_group``, the slot flags,
 update stage and directory words of ``tgr_bucket_group``, and the queues,
 reference counts, held rows and message state of ``tgr_expire``. The
-invariants also read the pool entries, free-list flags, forward register and
-update stage of the units, the pointers of every queue, and the close
+invariants also read the pool entries, free-list flags, the two prefetch
+read stages (``read_first_r`` and ``read_second_r``), the forward register
+and update stage of the units, the pointers of every queue, and the close
 queue's words. A change to those names, to the expire's message state
 encoding or to its close word layout must be followed in the harness.
 
@@ -123,11 +124,13 @@ ledger             No place of the ledger holds more than eight, and the
 fresh_range        The fresh pointer is at most eight.
 empty_flag         The free-list empty flag is set exactly when the list
                    count is zero.
-read_list          A pending prefetch read or a waiting cut has a list of
-                   at least two entries.
-read_alone         A prefetch read and a cut never wait together.
-pool_room          Pooled entries plus the pending read and cut are at most
-                   ``POOL_DEPTH``.
+read_list          With one prefetch read in flight the list holds at least
+                   two entries, and with two reads at least three, because
+                   a read of list position ``p`` needs ``p + 2``. A waiting
+                   cut has a list of at least two entries.
+read_alone         No prefetch read is in flight while a cut waits.
+pool_room          Pooled entries plus the reads in flight and a waiting cut
+                   are at most ``POOL_DEPTH``.
 forward            The bucket's forward register holds the live flag and
                    directory word of the slot it last wrote.
 s1_read            An update that is not forwarded has read the current live
@@ -235,6 +238,38 @@ entry is first reused at step 12, so single allocation is checked across at
 least one complete return of an entry through the free list. Conservation
 and the invariants at depth 12 stop one step short of that first reuse, and
 ``make formal-deep`` carries conservation up to it.
+
+The link response now leaves the bucket two cycles after its grant, and the
+allocator keeps up to two prefetch reads in flight. The depths stay as they
+were, because the watched entry is still first reused at step 12. A copy of
+the harness with covers on the read stages of group 0, run outside the make
+targets, reached one prefetch read in flight at step 11 and two at step 13.
+The invariants at depth 12 therefore check ``read_list`` and ``pool_room``
+with one read in flight only, and the case of two reads is checked by the
+twins, where it occurs in every seed. The invariants task passed at depth 14,
+which reaches it, in a run outside the make targets, but it took 314 s at a
+load average of 14 to 17, close to two thirds of its time-out, so ``make
+formal`` keeps depth 12.
+
+The present proofs were run one task at a time with ``make -C formal``
+on the design with the two-cycle link response, at a load average of 10 to
+13:
+
+================  =======  ==========  ================  ======
+Property          Mode     Depth       Engine            Time
+================  =======  ==========  ================  ======
+conservation      bmc      12          smtbmc bitwuzla   106 s
+free_count        bmc      16          smtbmc bitwuzla   55 s
+single_alloc      bmc      17          smtbmc bitwuzla   64 s
+reuse             cover    14          smtbmc bitwuzla   43 s
+invariants        bmc      12          smtbmc bitwuzla   83 s
+sva_twins         sim      8 x 20,000  Verilator         30 s
+                           cycles
+================  =======  ==========  ================  ======
+
+``conservation_deep``, run alone through its target in ``formal/Makefile``,
+again found the first reuse in step 12 and passed at depth 13 in 343 s, the
+reuse search included.
 
 Conservation to the first reuse
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1319,11 +1319,13 @@ from the clear to 32 cycles before the read. A clear that an increment
 blocks, or that leaves the old count, fails the bound.
 
 The ports cannot show whether the discarded read of flist_phantom was issued
-in a group, because it is issued only when the prefetch pool has room for a
-second entry. The test sends no trigger and runs at 40 hits per crossing, so
-that every pool drains at close to one entry a cycle when its free list is
-first read. The list-path test listpath_flist_phantom counts the discarded
-reads at the allocator and fails when none was issued.
+in a group. It is the read of the word behind the cut, issued in the cycle
+before the cut is found, so the prefetch must be reading back to back with
+two reads in flight. The test sends no trigger and runs at 40 hits per
+crossing, so that every pool drains at close to one entry a cycle when its
+free list is first read. The list-path test listpath_flist_phantom counts the
+reads of that word which the bucket does not perform, and fails when there
+is none.
 
 The tests of Requests that meet rely on a few readings of the ports and the
 model. The model marks the head of the service queue as possibly lost in every
