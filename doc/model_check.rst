@@ -11,8 +11,8 @@ requests collide, beside the RTL of ``tgr_alloc``,
 * ``dv/model/list_protocol.m`` models the messages among the ingress stream,
   the allocator, the bucket, the expire and the walk, in any interleaving.
 * ``dv/model/group_pipeline.m`` models one group cycle by cycle, with the
-  directory pipeline and its forwarding, the link RAM ports, the free list,
-  the prefetch pool and the splice write.
+  directory pipeline and its forwarding, the link RAM ports, the free list
+  with two prefetch reads in flight, the prefetch pool and the splice write.
 
 You run both with ``make model``, which calls ``dv/model/run.sh``. The script
 needs the Debian package ``rumur`` and a C compiler. It writes each verifier
@@ -34,8 +34,10 @@ specification. The rules that the models depend on are the following:
 * When the list is not empty and the pool has room, the prefetch pops one
   entry. A list of exactly one entry (head equal to tail) hands that entry to
   the pool with no link read, and the list becomes empty. Otherwise the
-  prefetch reads the link of the head, unless a splice write to that word is
-  pending, and the old head joins the pool when the read returns.
+  prefetch reads the link of the head, and the old head joins the pool when
+  the response arrives. The message model has one read in flight and does
+  not read a head whose splice write is still queued. The cycle model keeps
+  up to two reads in flight (see Cycle model).
 * A record takes a fresh entry first, then a pool entry, and sends
   ``APPEND(entry, crossing)`` to the bucket. If the group has no fresh entry,
   an empty pool, an empty list and no splice waiting, the record at the head
@@ -47,14 +49,18 @@ specification. The rules that the models depend on are the following:
 * A splice is decided in the same stage as the pop. If the list is empty after
   the pop, head and tail are loaded with no link write. Otherwise
   ``link[free_tail] = head`` is written through the write port and the tail
-  moves. The old tail's word is pending until that write is in the RAM.
+  moves. In the message model the write waits in a queue, and the old tail's
+  word is pending until it is in the RAM. In the cycle model the splice
+  waits for a cycle in which the bucket leaves the write port free, and the
+  tail moves in the cycle the write is taken.
 * A walk follows a held list for exactly ``count`` entries and reads the link
   of every entry but the last.
 
 Properties
 ----------
 
-Both models check the same properties:
+Both models check the properties below. Prefetch order is checked in the
+cycle model only, because the message model has one read in flight.
 
 ==================  =========================================================
 Property            Check
@@ -64,9 +70,13 @@ Ownership           every entry is in exactly one place: fresh, pool, free
                     its sublist), a close passing through the bucket, a
                     decide result, a held row, or a splice request
                     (invariant)
-Free list           head, tail and empty state match the entries returned to
-                    the list, and each link between them is in the RAM or in
-                    a pending splice write (invariant)
+Free list           head, tail, count and empty state match the entries
+                    returned to the list, and each link between them is in
+                    the RAM or, in the message model, in a queued splice
+                    write (invariant)
+Prefetch order      a read in flight holds list position 0 or 1, a read is
+                    never issued to the tail, and each response names the
+                    next entry of the list (invariant, error, assertion)
 Data and order      a decided list has the head, tail and count of the
                     entries appended to that crossing, and a walk visits
                     exactly those entries in append order (assertions)
@@ -138,71 +148,101 @@ each cycle:
    same crossing.
 3. The read stage reads the directory slot. The RAM returns the old value
    when it is written in the same cycle.
-4. The allocator takes the head of the stream. A close is taken only while
+4. The walk takes the link response of its read from two cycles earlier
+   and can ask for the next link in the same cycle.
+5. The allocator takes the head of the stream. A close is taken only while
    the splice queue has room for every close in the pipeline, so that a
    decide result never waits.
-5. A prefetch read issued in the previous cycle returns, the old head joins
-   the pool, and the new head can be read in the same cycle.
-6. The pop and then the splice are decided on the list after the return. A
-   splice that needs a link write waits while the previous one is still
-   pending.
-7. The pending splice write is written when the bucket writes no link in the
-   cycle.
+6. The response of the prefetch read granted two cycles earlier arrives. The
+   old head joins the pool, and the head moves to the entry in the response.
+7. The pop is decided on the list after the response. With no read in
+   flight, a list of one entry goes to the pool and a longer list has its
+   head read. With a read granted in the previous cycle, the bucket follows
+   the response of that read to the next entry. With only the read answered
+   in this cycle in flight, nothing is read. A read of list position ``p``,
+   where ``p`` is the number of reads still in flight, needs at least
+   ``p + 2`` entries in the list, and the pool count plus the reads in flight
+   must stay below ``POOL``.
 8. The prefetch and the walk share the link read port. A read returns the old
    word when the word is written in the same cycle.
+9. The splice is decided after the pop. A splice that needs a link write is
+   taken only in a cycle where the bucket writes no link, and reads see the
+   new word from the next cycle on.
 
 ===================  =====  =================================================
 Size                 Value  Note
 ===================  =====  =================================================
 ``ENTRIES``          4      entries of the group
 ``CROSSINGS``        2      directory slots
-``POOL``             2      prefetch pool
+``POOL``             2      prefetch pool, and 3 in ``group_pipeline_pool3``
 ``STREAM_DEPTH``     2      stream of records and closes
 ``SPLICE_DEPTH``     2      splice requests waiting at the allocator
 held rows, walks     1      the walk starts in the cycle after its decide
 ===================  =====  =================================================
 
+With a pool of two, a follow needs an empty pool after the response of its
+cycle, so a follow is never issued in a cycle where a response arrives, and
+three reads never run back to back. ``make model`` therefore also runs the
+model with a pool of three, where they do. A follow needs three entries in
+the list, so with four entries a pool of three always has room for it, and
+only the run with a pool of two exercises the pool room of a follow. With
+five entries and a pool of three, a run had explored more than 6.4 million
+states when it was stopped after 337 s.
+
 The cycle model leaves out, in addition to the items of the message model,
 the walk credits: the walk advances in every cycle in which it gets the read
-port. It was cut down to this to finish within five minutes. An earlier run
-with walk stalls explored 1,673,350 states in 311 s. The link read arbitration is free in
-the model, so any arbiter is covered. Progress is checked as reachability, so
-neither model shows that the write port arbiter never starves a splice write
-under continuous appends. The arbiter must ensure that itself.
+port. It was cut down to this to finish within five minutes. A run of the
+earlier model, with link responses in the cycle after the read and with walk
+stalls, explored 1,673,350 states in 311 s. The walk has one read in flight
+and reads its next link in the cycle the response arrives, whereas
+``tgr_walk`` loads a chain again only in the cycle after its response and
+interleaves the chains of several walks. The uncorrectable link response is
+not modelled, and neither are the reads squashed behind it nor the free-list
+cut that follows. The link read arbitration is free in the model, so any
+arbiter is covered. Progress is checked as reachability, so neither model
+shows that the write port arbiter never starves a splice under continuous
+appends. The arbiter must ensure that itself.
 
 Results
 -------
 
-Both runs below are from ``make model`` with two verifier threads on a shared
-build machine.
+The runs below are from one ``make model`` with two verifier threads on a
+shared build machine, at a load average of 13 to 16 on eight cores. The
+whole target took 395 s and at most 230 MB of memory.
 
-======================  ==========  ============  ========  ======
-Check                   States      Rules fired   Time (s)  Result
-======================  ==========  ============  ========  ======
-``list_protocol``       2,472,314   9,611,914     187       pass
-``group_pipeline``      1,030,906   4,668,426     134       pass
-======================  ==========  ============  ========  ======
+=========================  ==========  ============  ========  ======
+Check                      States      Rules fired   Time (s)  Result
+=========================  ==========  ============  ========  ======
+``list_protocol``          2,472,314   9,611,914     109       pass
+``group_pipeline``         1,329,726   6,209,338     119       pass
+``group_pipeline_pool3``   1,331,726   6,236,512     121       pass
+=========================  ==========  ============  ========  ======
 
 The script also rebuilds each model with one design decision reversed (see
 below) in ``build/model`` and passes only if the verifier then finds the
-expected counterexample. Each variant stops within two seconds, after some
-thousands of states. The exact count changes from run to run because the two
-threads race.
+expected counterexample. In that run each variant stopped within two
+seconds, after 7,065 to 59,608 states. The exact count changes from run to
+run because the two threads race.
 
-=============================  ====================  ==========================
-Check                          Constant set false    Error expected
-=============================  ====================  ==========================
-``list_protocol_tail_read``    ``TAIL_JOINS_POOL``   deadlock
-``group_pipeline_tail_read``   ``TAIL_JOINS_POOL``   deadlock
-``group_pipeline_stale_slot``  ``FORWARD_RETIRED``   decided sublist does not
-                                                     match the appends
-=============================  ====================  ==========================
+==============================  ====================  ==========================
+Check                           Constant set false    Error expected
+==============================  ====================  ==========================
+``list_protocol_tail_read``     ``TAIL_JOINS_POOL``   deadlock
+``group_pipeline_tail_read``    ``TAIL_JOINS_POOL``   deadlock
+``group_pipeline_stale_slot``   ``FORWARD_RETIRED``   decided sublist does not
+                                                      match the appends
+``group_pipeline_tail_follow``  ``READ_SPARES_TAIL``  prefetch reads the
+                                                      free-list tail
+==============================  ====================  ==========================
 
-To confirm that the checks can fail, two faults were also tried once by
-hand on scratch copies, outside the script. With the pending-write test
-removed from the prefetch, both models report a prefetch read of a link not
-yet written. With the decide no longer waiting for the append writes, the
-message model reports a free list that no longer matches its entries.
+To confirm that the checks can fail, faults were also tried once by hand on
+scratch copies, outside the script. With the pending-write test removed from
+the prefetch, the message model reports a prefetch read of a link not yet
+written. With the decide no longer waiting for the append writes, the
+message model reports a free list that no longer matches its entries. With
+a follow that does not count the read in flight against the pool room, the
+cycle model with a pool of two reports a pool overflow. With a pool of
+three the same fault is not found, for the reason given under Cycle model.
 
 Counterexamples
 ---------------
@@ -226,13 +266,17 @@ read, and never read the link of the free-list tail.
   not empty, so the record at the head of the stream neither allocates nor
   drops. Entry 0 is the tail, so its link is never read. The full stream
   keeps out the close of crossing 1, which would return entries 1 and 2. No
-  rule can fire.
+  cycle changes the state.
 
 Decision: a list of exactly one entry hands that entry to the pool with no
 link read and becomes empty. The pop is decided in the same stage as the
 splice, so a splice in that cycle sees the empty list and loads head and tail
 with no link write. The drop rule then depends only on the empty state. Both
-models find this deadlock when ``TAIL_JOINS_POOL`` is false.
+models find this deadlock when ``TAIL_JOINS_POOL`` is false. The trace above
+is the one of the message model. In the shortest trace of the cycle model, a
+record of crossing 0 and three of crossing 1 take all four entries before
+crossing 0 is spliced back, and two records of the reopened crossing 0 fill
+the stream.
 
 Stale directory slot
 ~~~~~~~~~~~~~~~~~~~~
@@ -256,6 +300,28 @@ failing that, from a register that holds the crossing and value written in
 the previous cycle. Every operation then sees each write that its directory
 read missed. A pipeline that modifies and writes in the same stage needs only
 that register.
+
+Follow of the free-list tail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This variant issues a read of list position ``p`` while the list holds
+``p + 1`` entries.
+
+* Start: reset.
+* Steps: records of crossing 0 offered in cycles 1 and 2 take entries 0 and
+  1, and the close of crossing 0 is offered in cycle 3. The crossing is
+  decided and not triggered, and in cycle 8 its list is spliced into the
+  empty free list, which then holds entries 0 and 1. In cycle 9 the prefetch
+  reads the link of entry 0.
+* Failure: in cycle 10 the read of cycle 9 is in flight and the list holds
+  two entries, so the bucket follows to entry 1, the tail. Its link has not
+  been written, and a splice in the same cycle would write it only after the
+  read.
+
+Decision: a read of list position ``p`` needs at least ``p + 2`` entries in
+the list. No read is then issued to the tail, so a splice can write the link
+of the tail in any cycle. The model finds this case when ``READ_SPARES_TAIL``
+is false.
 
 Running a model by hand
 -----------------------

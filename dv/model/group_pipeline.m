@@ -15,6 +15,10 @@ const
   -- which holds back the last free entry and deadlocks the group.
   TAIL_JOINS_POOL: true;
 
+  -- Read list position p only while the list holds p + 2 entries. Set this
+  -- to false to let a follow read the tail that a splice may write.
+  READ_SPARES_TAIL: true;
+
 type
   entry_t: 0..ENTRIES - 1;
   count_t: 0..ENTRIES;
@@ -23,6 +27,9 @@ type
   pool_index_t: 0..POOL - 1;
   stream_count_t: 0..STREAM_DEPTH;
   splice_count_t: 0..SPLICE_DEPTH;
+
+  -- Cycles left until the link response of the walk
+  walk_wait_t: 0..2;
 
   -- Ingress offer of one cycle: idle, a record of crossing (offer - 1), or a close
   offer_t: 0..CROSSINGS + 1;
@@ -48,6 +55,14 @@ type
   op_kind_t: enum { OP_APPEND, OP_DECIDE };
 
   write_t: record
+    addr: entry_t;
+    data: entry_t;
+  end;
+
+  -- Prefetch read in flight. The allocator never sees the address of a
+  -- follow, which the bucket takes from its own response.
+  read_t: record
+    valid: boolean;
     addr: entry_t;
     data: entry_t;
   end;
@@ -90,11 +105,9 @@ var
   free_empty: boolean;
   free_head: entry_t;
   free_tail: entry_t;
-  prefetch_valid: boolean;
-  prefetch_addr: entry_t;
-  prefetch_data: entry_t;
-  splice_write_valid: boolean;
-  splice_write: write_t;
+  free_count: count_t;
+  prefetch_recent: read_t;
+  prefetch_due: read_t;
   splice_count: splice_count_t;
   splices: array [0..SPLICE_DEPTH - 1] of list_msg_t;
 
@@ -114,7 +127,7 @@ var
   walk_active: boolean;
   walk_cur: entry_t;
   walk_index: count_t;
-  walk_wait: boolean;
+  walk_wait: walk_wait_t;
   walk_data: entry_t;
 
   -- Reference traces
@@ -193,6 +206,12 @@ procedure stage_clear(var stage: stage_t);
 begin
   undefine stage;
   stage.valid := false;
+end;
+
+procedure read_clear(var read: read_t);
+begin
+  undefine read;
+  read.valid := false;
 end;
 
 -- Pool procedures, kept sorted so that equal pools are one state
@@ -325,11 +344,9 @@ begin
   free_empty := true;
   undefine free_head;
   undefine free_tail;
-  prefetch_valid := false;
-  undefine prefetch_addr;
-  undefine prefetch_data;
-  splice_write_valid := false;
-  undefine splice_write;
+  free_count := 0;
+  read_clear(prefetch_recent);
+  read_clear(prefetch_due);
   splice_count := 0;
   undefine splices;
 
@@ -351,7 +368,7 @@ begin
   walk_active := false;
   undefine walk_cur;
   undefine walk_index;
-  walk_wait := false;
+  walk_wait := 0;
   undefine walk_data;
 
   trace_clear(free_expected);
@@ -376,7 +393,6 @@ var
   modify_start: stage_t;
   write_start: stage_t;
   retired_start: retired_t;
-  splice_write_start: boolean;
   held_start: boolean;
   reserved: 0..SPLICE_DEPTH + 3;
   written: list_t;
@@ -388,8 +404,9 @@ var
   allocated: boolean;
   entry: entry_t;
   cross: cross_t;
-  pool_room: boolean;
+  margin: count_t;
   prefetch_request: boolean;
+  read_addr: entry_t;
   walk_request: boolean;
   grant_walk: boolean;
   grant_prefetch: boolean;
@@ -401,13 +418,13 @@ begin
   modify_start := stage_modify;
   write_start := stage_write;
   retired_start := retired;
-  splice_write_start := splice_write_valid;
   held_start := held_valid;
   reserved := splice_reserved();
   decide_out := false;
   release_now := false;
   undefine decided;
   undefine written;
+  undefine read_addr;
 
   -- Write back the directory slot and the append link
   if write_start.valid then
@@ -487,13 +504,15 @@ begin
 
   -- Advance the walk
   walk_request := false;
-  if walk_wait then
+  if walk_wait = 1 then
     walk_cur := walk_data;
     walk_index := walk_index + 1;
-    walk_wait := false;
     undefine walk_data;
   end;
-  if walk_active then
+  if walk_wait > 0 then
+    walk_wait := walk_wait - 1;
+  end;
+  if walk_active & walk_wait = 0 then
     assert held.expected.item[walk_index] = walk_cur
       "walk reads an entry out of append order";
     if walk_index + 1 = held.list.count then
@@ -546,39 +565,78 @@ begin
   end;
   stage_read := next_stage;
 
-  -- Return prefetch data; the old head joins the pool
-  if prefetch_valid then
-    if free_empty | prefetch_addr != free_head then
+  -- Take the prefetch response and pool the old head
+  if prefetch_due.valid then
+    if free_empty | prefetch_due.addr != free_head then
       error "prefetch data returns for an entry that is not the head";
     end;
-    assert free_expected.len >= 2 & free_expected.item[1] = prefetch_data
+    assert free_expected.len >= 2 & free_expected.item[1] = prefetch_due.data
       "prefetch link disagrees with the free list";
     pool_add(free_head);
-    free_head := prefetch_data;
+    free_head := prefetch_due.data;
+    free_count := free_count - 1;
     trace_pop_front(free_expected);
-    prefetch_valid := false;
-    undefine prefetch_addr;
-    undefine prefetch_data;
   end;
 
   -- Pop the free list or request a link read
+  -- A read in flight holds a place in the pool until its response. A read
+  -- granted in the previous cycle is followed inside the bucket, and with
+  -- only the read answered now in flight, no read is issued.
   prefetch_request := false;
-  pool_room := pool_count < POOL;
-  if !free_empty & pool_room then
-    if free_head = free_tail & TAIL_JOINS_POOL then
-      assert free_expected.len = 1 "single-entry list does not match its trace";
-      pool_add(free_head);
-      free_empty := true;
-      undefine free_head;
-      undefine free_tail;
-      trace_clear(free_expected);
-    elsif free_head != free_tail
-          & !(splice_write_start & splice_write.addr = free_head) then
-      prefetch_request := true;
+  if READ_SPARES_TAIL then
+    margin := 2;
+  else
+    margin := 1;
+  end;
+  if !free_empty then
+    if prefetch_recent.valid then
+      if pool_count + 1 < POOL & free_count >= margin + 1 then
+        prefetch_request := true;
+        read_addr := prefetch_recent.data;
+      end;
+    elsif pool_count < POOL then
+      if free_count = 1 & TAIL_JOINS_POOL then
+        assert free_expected.len = 1 "single-entry list does not match its trace";
+        pool_add(free_head);
+        free_empty := true;
+        undefine free_head;
+        undefine free_tail;
+        free_count := 0;
+        trace_clear(free_expected);
+      elsif !prefetch_due.valid & free_count >= margin then
+        prefetch_request := true;
+        read_addr := free_head;
+      end;
     end;
   end;
 
+  -- Arbitrate the link read port
+  grant_walk := walk_request & (walk_first | !prefetch_request);
+  grant_prefetch := prefetch_request & !grant_walk;
+  prefetch_due := prefetch_recent;
+  read_clear(prefetch_recent);
+  if grant_prefetch then
+    if read_addr = free_tail then
+      error "prefetch reads the free-list tail";
+    end;
+    if isundefined(link_start[read_addr]) then
+      error "prefetch reads a link never written";
+    end;
+    prefetch_recent.valid := true;
+    prefetch_recent.addr := read_addr;
+    prefetch_recent.data := link_start[read_addr];
+  end;
+  if grant_walk then
+    if isundefined(link_start[walk_cur]) then
+      error "walk reads a link never written";
+    end;
+    walk_wait := 2;
+    walk_data := link_start[walk_cur];
+  end;
+
   -- Splice in the same stage, after the pop
+  -- A splice that writes a link is taken only while the bucket leaves the
+  -- write port free, and a read in this cycle still gets the old word.
   if splice_count > 0 then
     alias message: splices[0] do
       if message.list.count = 0 then
@@ -587,44 +645,18 @@ begin
       if free_empty then
         free_head := message.list.head;
         free_tail := message.list.tail;
+        free_count := message.list.count;
         free_empty := false;
         trace_append(free_expected, message.expected);
         splice_pop();
-      elsif !splice_write_start then
-        splice_write_valid := true;
-        splice_write.addr := free_tail;
-        splice_write.data := message.list.head;
+      elsif !(write_start.valid & write_start.write_valid) then
+        link[free_tail] := message.list.head;
         free_tail := message.list.tail;
+        free_count := free_count + message.list.count;
         trace_append(free_expected, message.expected);
         splice_pop();
       end;
     end;
-  end;
-
-  -- Commit the splice write when no append write takes the port
-  if splice_write_start & !(write_start.valid & write_start.write_valid) then
-    link[splice_write.addr] := splice_write.data;
-    splice_write_valid := false;
-    undefine splice_write;
-  end;
-
-  -- Arbitrate the link read port
-  grant_walk := walk_request & (walk_first | !prefetch_request);
-  grant_prefetch := prefetch_request & !grant_walk;
-  if grant_prefetch then
-    if isundefined(link_start[free_head]) then
-      error "prefetch reads a link never written";
-    end;
-    prefetch_valid := true;
-    prefetch_addr := free_head;
-    prefetch_data := link_start[free_head];
-  end;
-  if grant_walk then
-    if isundefined(link_start[walk_cur]) then
-      error "walk reads a link never written";
-    end;
-    walk_wait := true;
-    walk_data := link_start[walk_cur];
   end;
 
   -- Expire the decided crossing and the released row
@@ -665,26 +697,34 @@ end;
 invariant "every entry in exactly one place"
   forall e: entry_t do places(e) = 1 end;
 
--- Free list against its trace: each link is in the RAM or in the splice write
+-- Free list against its trace, with each link in the RAM
 invariant "free list matches its trace"
   (free_empty -> free_expected.len = 0)
   & (!free_empty ->
       (free_expected.len > 0
+       & free_count = free_expected.len
        & free_head = free_expected.item[0]
        & free_tail = free_expected.item[free_expected.len - 1]
        & forall i: entry_t do
            i + 1 < free_expected.len ->
-             ((!isundefined(link[free_expected.item[i]])
-               & link[free_expected.item[i]] = free_expected.item[i + 1])
-              | (splice_write_valid
-                 & splice_write.addr = free_expected.item[i]
-                 & splice_write.data = free_expected.item[i + 1]))
+             (!isundefined(link[free_expected.item[i]])
+              & link[free_expected.item[i]] = free_expected.item[i + 1])
          end));
+
+-- Prefetch reads in flight hold the first list positions, ahead of the tail
+invariant "prefetch reads follow the free list"
+  (prefetch_due.valid ->
+     (free_expected.len >= 2 & prefetch_due.addr = free_expected.item[0]))
+  & ((prefetch_recent.valid & !prefetch_due.valid) ->
+     (free_expected.len >= 2 & prefetch_recent.addr = free_expected.item[0]))
+  & ((prefetch_recent.valid & prefetch_due.valid) ->
+     (free_expected.len >= 3 & prefetch_recent.addr = free_expected.item[1]));
 
 -- Progress
 
 liveness "every record stored and every close decided"
   stream_count = 0 & !stage_read.valid & !stage_modify.valid
-  & !stage_write.valid & splice_count = 0 & !splice_write_valid
-  & !held_valid & !walk_active & !prefetch_valid
+  & !stage_write.valid & splice_count = 0
+  & !held_valid & !walk_active
+  & !prefetch_recent.valid & !prefetch_due.valid
   & forall c: cross_t do directory[c].count = 0 end;

@@ -50,8 +50,9 @@ run() {
 # Check a model that must find no error
 check_clean() {
   local name="$1"
+  local source="${2:-${model_dir}/${name}.m}"
   echo "model: checking ${name}"
-  if ! build "${name}" "${model_dir}/${name}.m"; then
+  if ! build "${name}" "${source}"; then
     echo "model: FAIL ${name} (build)"
     failed=$((failed + 1))
     return
@@ -64,6 +65,24 @@ check_clean() {
     echo "model: FAIL ${name} (see ${build_dir#"${root}"/}/${name}.log)"
     failed=$((failed + 1))
   fi
+}
+
+# Check a model with one size changed that must find no error
+check_size() {
+  local name="$1"
+  local base="$2"
+  local constant="$3"
+  local value="$4"
+  local variant="${build_dir}/${name}.m"
+  echo "model: setting ${constant} to ${value} for ${name}"
+  sed "s/^  ${constant}: [0-9][0-9]*;/  ${constant}: ${value};/" \
+    "${model_dir}/${base}.m" > "${variant}"
+  if ! grep -q "^  ${constant}: ${value};" "${variant}"; then
+    echo "model: FAIL ${name} (constant ${constant} not found)"
+    failed=$((failed + 1))
+    return
+  fi
+  check_clean "${name}" "${variant}"
 }
 
 # Check that a variant with a constant flipped finds its counterexample
@@ -98,10 +117,13 @@ check_counterexample() {
 
 check_clean list_protocol
 check_clean group_pipeline
+check_size group_pipeline_pool3 group_pipeline POOL 3
 check_counterexample list_protocol_tail_read list_protocol TAIL_JOINS_POOL "deadlock"
 check_counterexample group_pipeline_tail_read group_pipeline TAIL_JOINS_POOL "deadlock"
 check_counterexample group_pipeline_stale_slot group_pipeline FORWARD_RETIRED \
   "decided sublist does not match the appends"
+check_counterexample group_pipeline_tail_follow group_pipeline READ_SPARES_TAIL \
+  "prefetch reads the free-list tail"
 
 echo "${passed} passed, ${failed} failed"
 [ "${failed}" -eq 0 ]
