@@ -157,12 +157,14 @@ each cycle:
    old head joins the pool, and the head moves to the entry in the response.
 7. The pop is decided on the list after the response. With no read in
    flight, a list of one entry goes to the pool and a longer list has its
-   head read. With a read granted in the previous cycle, the bucket follows
-   the response of that read to the next entry. With only the read answered
-   in this cycle in flight, nothing is read. A read of list position ``p``,
-   where ``p`` is the number of reads still in flight, needs at least
-   ``p + 2`` entries in the list, and the pool count plus the reads in flight
-   must stay below ``POOL``.
+   head read. Every other read follows the latest prefetch response. With a
+   read granted in the previous cycle, the bucket follows the response of
+   that read, which its decoder has ready a cycle early. With only the read
+   answered in this cycle in flight, the bucket follows that response from
+   its response register, so the read names the new head. A read of list
+   position ``p``, where ``p`` is the number of reads still in flight, needs
+   at least ``p + 2`` entries in the list, and the pool count plus the reads
+   in flight must stay below ``POOL``.
 8. The prefetch and the walk share the link read port. A read returns the old
    word when the word is written in the same cycle.
 9. The splice is decided after the pop. A splice that needs a link write is
@@ -180,14 +182,16 @@ Size                 Value  Note
 held rows, walks     1      the walk starts in the cycle after its decide
 ===================  =====  =================================================
 
-With a pool of two, a follow needs an empty pool after the response of its
-cycle, so a follow is never issued in a cycle where a response arrives, and
-three reads never run back to back. ``make model`` therefore also runs the
-model with a pool of three, where they do. A follow needs three entries in
-the list, so with four entries a pool of three always has room for it, and
-only the run with a pool of two exercises the pool room of a follow. With
-five entries and a pool of three, a run had explored more than 6.4 million
-states when it was stopped after 337 s.
+With a pool of two, a follow of a read granted in the previous cycle needs
+an empty pool after the response of its cycle. Such a follow is therefore
+never issued in a cycle where a response arrives, and three reads never run
+back to back. ``make model`` therefore also runs the model with a pool of
+three, where they do. That follow needs three entries in the list and a
+follow of the response register needs two, so with four entries a pool of
+three always has room for either, and only the run with a pool of two
+exercises the pool room of a follow. With five entries and a pool of three,
+a run of the model before the follow of the response register had explored
+more than 6.4 million states when it was stopped after 337 s.
 
 The cycle model leaves out, in addition to the items of the message model,
 the walk credits: the walk advances in every cycle in which it gets the read
@@ -203,25 +207,44 @@ arbiter is covered. Progress is checked as reachability, so neither model
 shows that the write port arbiter never starves a splice under continuous
 appends. The arbiter must ensure that itself.
 
+The allocator of the model also differs from ``tgr_alloc`` in the following
+ways, and the model does not check the RTL timing in these cases:
+
+* ``tgr_alloc`` decides the move of a one-entry list from its count register,
+  which still counts the head that a response removes in the same cycle. When
+  a response leaves one entry in the list, ``tgr_alloc`` moves that entry to
+  the pool in the next cycle. The model moves it in the cycle of the
+  response, so two entries can join the pool in one cycle.
+* ``tgr_alloc`` takes the pool room of a read from the registered pool
+  count, so a pool entry allocated in the same cycle does not make room. The
+  model counts the pool after the allocation and can issue a read a cycle
+  before ``tgr_alloc`` would.
+* ``tgr_alloc`` keeps a one-entry list while a splice write waits for the
+  write port, so that ``o_sw_valid`` is not withdrawn. The model moves the
+  entry to the pool and loads the waiting splice as the new list.
+
+The list-path proofs of ``make formal`` run on the RTL and cover these
+timings to their depth.
+
 Results
 -------
 
 The runs below are from one ``make model`` with two verifier threads on a
-shared build machine, at a load average of 13 to 16 on eight cores. The
-whole target took 395 s and at most 230 MB of memory.
+shared build machine, at a load average of 9 to 17 on eight cores. The
+whole target took 397 s and at most 230 MB of memory.
 
 =========================  ==========  ============  ========  ======
 Check                      States      Rules fired   Time (s)  Result
 =========================  ==========  ============  ========  ======
-``list_protocol``          2,472,314   9,611,914     109       pass
-``group_pipeline``         1,329,726   6,209,338     119       pass
-``group_pipeline_pool3``   1,331,726   6,236,512     121       pass
+``list_protocol``          2,472,314   9,611,914     102       pass
+``group_pipeline``         1,306,014   6,080,796     116       pass
+``group_pipeline_pool3``   1,308,478   6,109,138     127       pass
 =========================  ==========  ============  ========  ======
 
 The script also rebuilds each model with one design decision reversed (see
 below) in ``build/model`` and passes only if the verifier then finds the
 expected counterexample. In that run each variant stopped within two
-seconds, after 7,065 to 59,608 states. The exact count changes from run to
+seconds, after 1,191 to 82,525 states. The exact count changes from run to
 run because the two threads race.
 
 ==============================  ====================  ==========================
@@ -243,6 +266,10 @@ message model reports a free list that no longer matches its entries. With
 a follow that does not count the read in flight against the pool room, the
 cycle model with a pool of two reports a pool overflow. With a pool of
 three the same fault is not found, for the reason given under Cycle model.
+With a follow of the response register that ignores the pool room, the
+cycle model with a pool of two reports a pool overflow. With one that reads
+the old head instead of the entry in the response, it reports that the
+prefetch reads no longer follow the free list.
 
 Counterexamples
 ---------------

@@ -579,9 +579,10 @@ begin
   end;
 
   -- Pop the free list or request a link read
-  -- A read in flight holds a place in the pool until its response. A read
-  -- granted in the previous cycle is followed inside the bucket, and with
-  -- only the read answered now in flight, no read is issued.
+  -- A read in flight holds a place in the pool until its response. Every
+  -- read after the first follows the latest response. The bucket takes the
+  -- pointer of a read granted in the previous cycle from its decoder and
+  -- that of the read answered now from its response register.
   prefetch_request := false;
   if READ_SPARES_TAIL then
     margin := 2;
@@ -603,9 +604,13 @@ begin
         undefine free_tail;
         free_count := 0;
         trace_clear(free_expected);
-      elsif !prefetch_due.valid & free_count >= margin then
+      elsif free_count >= margin then
         prefetch_request := true;
-        read_addr := free_head;
+        if prefetch_due.valid then
+          read_addr := prefetch_due.data;
+        else
+          read_addr := free_head;
+        end;
       end;
     end;
   end;

@@ -144,7 +144,7 @@ shorter proof cannot reach it and at 44 cycles it takes more than a third of
 its time-out. In `make formal` both trailer bounds are checked by the
 simulation twins. The 80-cycle trailer bound with a full queue is checked in
 simulation only. The two Murphi models of
-`make model` explore about 2.5 million and 1.0 million states. The details
+`make model` explore about 2.5 million and 1.3 million states. The details
 are in [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
 The synthesis figures are taken before placement, without wire loads, and
 [doc/implementation.rst](doc/implementation.rst) says what they leave out.
