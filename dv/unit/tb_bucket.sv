@@ -63,7 +63,11 @@ module tb_bucket;
   bit read_active[NUM_GROUPS][2];
   int read_wait[NUM_GROUPS][2];
   int pf_target[NUM_GROUPS];
+  bit follow_late[NUM_GROUPS];
   int follows_taken;
+  int late_follows_taken;
+  int late_follows_after_walk;
+  int follows_retried;
   int follows_dropped;
 
   // Link reads granted this cycle, last cycle and two cycles ago
@@ -88,6 +92,7 @@ module tb_bucket;
   } script_step_t;
   script_step_t script[$];
   bit script_granted[$];
+  bit script_requested[$];
   logic [ENTRY_W-1:0] script_next[$];
   logic script_single[$];
   logic script_double[$];
@@ -228,6 +233,7 @@ module tb_bucket;
       read_last[g] = '{default: 0};
       read_due[g] = '{default: 0};
       pf_follow[g] = 1'b0;
+      follow_late[g] = 1'b0;
       pf_expect[g] = 1'b0;
     end
   endtask
@@ -312,20 +318,30 @@ module tb_bucket;
         (tail_uses[g][entry] == 0) && !(sw_valid[g] && (int'(sw_entry[g]) == entry));
   endfunction
 
+  // Request a follow of the given read's pointer
+  task automatic start_follow(input int g, input link_read_t source, input bit late);
+    read_active[g][PF] = 1'b1;
+    read_wait[g][PF] = 0;
+    pf_follow[g] = 1'b1;
+    follow_late[g] = late;
+    pf_target[g] = int'(source.next);
+    pf_entry[g] = ENTRY_W'($urandom);
+  endtask
+
   // Drive one group's link reads
   task automatic drive_reads(input int g);
     int entry;
-    // Follow the pointer of last cycle's prefetch read
-    if (!read_active[g][PF] && read_last[g].valid && read_last[g].prefetch && follow_ok(
-            g, int'(read_last[g].next)
-        ) && chance(
-            50
-        )) begin
-      read_active[g][PF] = 1'b1;
-      read_wait[g][PF] = 0;
-      pf_follow[g] = 1'b1;
-      pf_target[g] = int'(read_last[g].next);
-      pf_entry[g] = ENTRY_W'($urandom);
+    // Follow the latest prefetch read, of last cycle or of the cycle before
+    if (!read_active[g][PF] && chance(50)) begin
+      if (read_last[g].valid && read_last[g].prefetch) begin
+        if (follow_ok(g, int'(read_last[g].next))) begin
+          start_follow(g, read_last[g], 1'b0);
+        end
+      end else if (read_due[g].valid && read_due[g].prefetch && follow_ok(
+              g, int'(read_due[g].next)
+          )) begin
+        start_follow(g, read_due[g], 1'b1);
+      end
     end
 
     if (!read_active[g][PF] && chance(30)) begin
@@ -431,6 +447,17 @@ module tb_bucket;
       if (pf_follow[g]) begin
         follows_taken++;
       end
+      if (pf_follow[g] && follow_late[g]) begin
+        late_follows_taken++;
+        if (read_last[g].valid && !read_last[g].prefetch) begin
+          late_follows_after_walk++;
+        end
+      end
+    end else if (pf_valid[g] && pf_follow[g] && !follow_late[g]) begin
+      // Retry as a late follow, since the followed read is two cycles back then
+      follow_late[g] = 1'b1;
+      read_wait[g][PF]++;
+      follows_retried++;
     end else if (pf_valid[g] && pf_follow[g]) begin
       read_active[g][PF] = 1'b0;
       follows_dropped++;
@@ -462,7 +489,8 @@ module tb_bucket;
       sw_valid[g] = 1'b0;
     end
     if (!read_active[g][PF]) begin
-      pf_follow[g] = 1'b0;
+      pf_follow[g]   = 1'b0;
+      follow_late[g] = 1'b0;
     end
   endtask
 
@@ -523,6 +551,7 @@ module tb_bucket;
     int cycles;
     cycles = script.size() + SCRIPT_TAIL;
     script_granted.delete();
+    script_requested.delete();
     script_next.delete();
     script_single.delete();
     script_double.delete();
@@ -559,6 +588,7 @@ module tb_bucket;
       end
       #1;
       script_granted.push_back(pf_grant[FAULT_GROUP] || wk_grant[FAULT_GROUP]);
+      script_requested.push_back(pf_valid[FAULT_GROUP] || wk_valid[FAULT_GROUP]);
     end
     pf_valid[FAULT_GROUP]  = 1'b0;
     pf_follow[FAULT_GROUP] = 1'b0;
@@ -624,6 +654,54 @@ module tb_bucket;
     return -1;
   endfunction
 
+  // Find an entry in a queue
+  function automatic int find_entry(ref int items[$], input int entry);
+    foreach (items[i]) begin
+      if (items[i] == entry) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Find a settled entry of the fault group outside a set of entries
+  function automatic int pick_entry_outside(ref int avoid[$]);
+    int candidate;
+    foreach (known_entries[FAULT_GROUP][i]) begin
+      candidate = known_entries[FAULT_GROUP][i];
+      if ((tail_uses[FAULT_GROUP][candidate] == 0) && (find_entry(avoid, candidate) < 0)) begin
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Check that exactly the requests of the script were granted
+  task automatic check_script_grants(input string name);
+    foreach (script_granted[c]) begin
+      if (script_granted[c] !== script_requested[c]) begin
+        report($sformatf(
+               "%s: script cycle %0d granted %0b, requested %0b",
+               name,
+               c,
+               script_granted[c],
+               script_requested[c]
+               ));
+      end
+    end
+  endtask
+
+  // Check one response of the script
+  task automatic check_script_next(input int c, input logic [ENTRY_W-1:0] expected,
+                                   input string name);
+    if (script_next[c] !== expected) begin
+      report(
+          $sformatf(
+          "%s: response in script cycle %0d is %0d, expected %0d", name, c, script_next[c], expected
+          ));
+    end
+  endtask
+
   // Flip one bit of a stored link word of the fault group
   task automatic flip_link_bit(input int entry, input int position);
     dut.g_group[FAULT_GROUP].u_group.u_link_ram.g_flops.mem_r[entry][position] =
@@ -659,12 +737,15 @@ module tb_bucket;
     int old_slot;
     int bit_a;
     int bit_b;
+    int avoid[$];
+    int chain[4];
 
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+      $display("tb_bucket: seed %0d, %0d cycles", seed, CYCLES);
+    end else begin
+      $display("tb_bucket: simulator seed, %0d cycles", CYCLES);
     end
-    void'($urandom(seed));
-    $display("tb_bucket: seed %0d, %0d cycles", seed, CYCLES);
 
     passed = 0;
     failed = 0;
@@ -711,10 +792,13 @@ module tb_bucket;
     end
     $display("tb_bucket: %0d decides, %0d reads, %0d appended links, %0d splice writes",
              decides_checked, reads_checked, links_appended, splices_taken);
-    $display("tb_bucket: %0d follows taken, %0d follows not granted", follows_taken,
+    $display("tb_bucket: %0d follows taken, %0d of them late, %0d late after a walk read",
+             follows_taken, late_follows_taken, late_follows_after_walk);
+    $display("tb_bucket: %0d follows retried late, %0d follows not granted", follows_retried,
              follows_dropped);
     if ((decides_checked < 1000) || (reads_checked < 1000) || (splices_taken < 100) ||
-        (follows_taken < 100)) begin
+        (follows_taken < 100) || (late_follows_after_walk < 100) ||
+        (late_follows_taken - late_follows_after_walk < 100)) begin
       report("random streams too thin");
     end
     finish_test("random streams");
@@ -880,6 +964,105 @@ module tb_bucket;
       end
     end
     finish_test("rewrite after fault");
+
+    // Late follow after a walk read, then an early follow of the late one
+    // The chain is written fresh, so every word on it is clean.
+    $display("tb_bucket: late follow after a walk read");
+    avoid = '{entry, other, source};
+    for (int i = 0; i < 3; i++) begin
+      chain[i] = pick_entry_outside(avoid);
+      avoid.push_back(chain[i]);
+    end
+    chain[3] = $urandom_range(GROUP_ENTRIES - 1);
+    if ((chain[0] < 0) || (chain[1] < 0) || (chain[2] < 0) || (other < 0)) begin
+      report("no settled entries for the late follow");
+    end else begin
+      for (int i = 0; i < 3; i++) begin
+        write_fault_link(chain[i], ENTRY_W'(chain[i+1]));
+      end
+      repeat (SETTLE) @(negedge clk);
+      script_add(1'b1, 1'b0, 1'b0, chain[0], 1'b0);
+      script_add(1'b0, 1'b1, 1'b0, other, 1'b0);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b1);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b1);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b1);
+      script_run();
+      check_script_grants("late follow after a walk read");
+      check_script_flags(-1, -1);
+      check_script_counts(-1, -1);
+      check_script_next(2, ENTRY_W'(chain[1]), "prefetch read");
+      check_script_next(3, link_value[FAULT_GROUP][other], "walk read");
+      check_script_next(4, ENTRY_W'(chain[2]), "late follow");
+      check_script_next(5, ENTRY_W'(chain[3]), "early follow of the late follow");
+    end
+    finish_test("late follow after a walk read");
+
+    // Late follow after an idle cycle
+    $display("tb_bucket: late follow after an idle cycle");
+    if (chain[0] >= 0) begin
+      script_add(1'b1, 1'b0, 1'b0, chain[0], 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b1);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b1);
+      script_run();
+      check_script_grants("late follow after an idle cycle");
+      check_script_flags(-1, -1);
+      check_script_counts(-1, -1);
+      check_script_next(2, ENTRY_W'(chain[1]), "prefetch read");
+      check_script_next(4, ENTRY_W'(chain[2]), "late follow");
+    end
+    finish_test("late follow after an idle cycle");
+
+    // Late follow of an uncorrectable response
+    // The bad word still names the corrected word, so a follow that is
+    // wrongly performed raises the corrected flag two cycles later.
+    $display("tb_bucket: late follow of an uncorrectable response");
+    if ((source >= 0) && (entry >= 0) && (other >= 0)) begin
+      script_add(1'b1, 1'b0, 1'b0, source, 1'b0);
+      script_add(1'b0, 1'b1, 1'b0, other, 1'b0);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b1);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_run();
+      check_script_grants("late follow of an uncorrectable response");
+      check_script_flags(-1, 2);
+      check_script_counts(-1, 3);
+      check_script_next(3, link_value[FAULT_GROUP][other], "walk read");
+      if ((script_corrected != 0) || (script_uncorrectable != 1)) begin
+        report($sformatf(
+               "late follow of an uncorrectable word counted %0d corrected, %0d uncorrectable",
+               script_corrected,
+               script_uncorrectable
+               ));
+      end
+    end
+    finish_test("late follow of an uncorrectable response");
+
+    // Late follow of a follow that was not performed
+    $display("tb_bucket: late follow of a read not performed");
+    if ((source >= 0) && (entry >= 0) && (other >= 0)) begin
+      script_add(1'b1, 1'b0, 1'b0, source, 1'b0);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b0);
+      script_add(1'b0, 1'b1, 1'b0, other, 1'b1);
+      script_add(1'b1, 1'b0, 1'b1, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_add(1'b0, 1'b0, 1'b0, 0, 1'b0);
+      script_run();
+      check_script_grants("late follow of a read not performed");
+      check_script_flags(-1, 2);
+      check_script_counts(-1, 3);
+      check_script_next(4, link_value[FAULT_GROUP][other], "walk read");
+      if ((script_corrected != 0) || (script_uncorrectable != 1)) begin
+        report($sformatf(
+               "late follow of a read not performed counted %0d corrected, %0d uncorrectable",
+               script_corrected,
+               script_uncorrectable
+               ));
+      end
+    end
+    finish_test("late follow of a read not performed");
 
     // Reset empties every slot
     $display("tb_bucket: reset clears the directory");
