@@ -13,6 +13,7 @@ module tb_alloc;
   localparam int STREAM_FILL = 40;
   localparam int STREAM_CYCLES = 1500;
   localparam int STREAM_RETURN_CYCLES = 1000;
+  localparam int CONTENTION_CYCLES = 400;
 
   // Entry states kept by the testbench
   localparam int ST_FRESH = 0;
@@ -105,6 +106,8 @@ module tb_alloc;
   bit returns_on;
   bit retarget_on;
   int keep_target[G];
+  int walk_pct;
+  bit walk_first[G];
 
   // Reference state per group
   int state[G][ENTRIES];
@@ -171,6 +174,7 @@ module tb_alloc;
   int reads_granted[G];
   int cuts[G];
   int squashed[G];
+  int late_squashed[G];
   bit rate_on;
   int rate_waits[G];
   bit watch_valid[G];
@@ -183,6 +187,10 @@ module tb_alloc;
   int stream_low[G];
   int stream_records[G];
   int follows[G];
+  int late_follows[G];
+  bit measure_on;
+  int measure_cycles[G];
+  int measure_allocs[G];
   int most_in_flight[G];
 
   // Record one test result
@@ -334,17 +342,26 @@ module tb_alloc;
       in_flight[g]--;
     end
 
-    // Find the entry the bucket reads
+    // Find the entry the bucket reads, following the latest prefetch read
     if (valid && pf_follow[g]) begin
       follows[g]++;
-      if (!issued_valid[g]) begin
-        report(g, "follow without a prefetch read granted in the cycle before");
+      if (issued_valid[g]) begin
+        performed = issued_performed[g] && !issued_poison[g];
+        entry = issued_next[g];
+      end else if (answer_valid[g]) begin
+        late_follows[g]++;
+        performed = answer_performed[g] && !answer_poison[g];
+        entry = answer_next[g];
+      end else begin
+        report(g, "follow without a prefetch read granted one or two cycles before");
       end
-      performed = issued_valid[g] && issued_performed[g] && !issued_poison[g];
-      entry = issued_next[g];
     end else if (valid) begin
       performed = 1'b1;
       entry = int'(pf_entry[g]);
+      if ((issued_valid[g] && issued_performed[g]) || (answer_valid[g] && answer_performed[g]))
+      begin
+        report(g, $sformatf("head read of %0d with a prefetch read in flight", entry));
+      end
       if (answer_valid[g] && answer_performed[g] && answer_poison[g]) begin
         report(g, $sformatf("link read of %0d issued by entry with an uncorrectable response", entry
                ));
@@ -352,6 +369,9 @@ module tb_alloc;
     end
     if (valid && !performed) begin
       squashed[g]++;
+      if (pf_follow[g] && !issued_valid[g]) begin
+        late_squashed[g]++;
+      end
     end
 
     // Move the head of the free list towards the pool
@@ -650,6 +670,14 @@ module tb_alloc;
     end
     stream_done[g] = stream_taken;
 
+    // Count allocations for the rate measurement
+    if (measure_on) begin
+      measure_cycles[g]++;
+      if (stream_taken && !drop[g] && !stream_item[g].is_close) begin
+        measure_allocs[g]++;
+      end
+    end
+
     // Require a record taken in every cycle of the stream test
     if (stream_on && stream_valid[g]) begin
       if (stream_taken && !drop[g]) begin
@@ -697,13 +725,22 @@ module tb_alloc;
   // Run one clock cycle
   task automatic step();
     bit any_leak;
+    bit walk_wants;
     @(negedge clk);
     for (int g = 0; g < G; g++) begin
       drive_group(g);
     end
     #1;
     for (int g = 0; g < G; g++) begin
-      pf_grant[g] = pf_valid[g] && (($urandom % 100) < grant_pct);
+      if (walk_pct != 0) begin
+        walk_wants  = (($urandom % 100) < walk_pct);
+        pf_grant[g] = pf_valid[g] && !(walk_wants && walk_first[g]);
+        if (pf_valid[g] && walk_wants) begin
+          walk_first[g] = !walk_first[g];
+        end
+      end else begin
+        pf_grant[g] = pf_valid[g] && (($urandom % 100) < grant_pct);
+      end
     end
     #1;
     any_leak = 1'b0;
@@ -777,11 +814,13 @@ module tb_alloc;
       in_flight[g] = 0;
       most_in_flight[g] = 0;
       follows[g] = 0;
+      late_follows[g] = 0;
       rd_due[g] = 1'b0;
       rd_wait[g] = 1'b0;
       rd_mid[g] = 1'b0;
       hang_age[g] = 0;
       watch_valid[g] = 1'b0;
+      walk_first[g] = 1'b0;
       keep_target[g] = ENTRIES / 2;
       stream_valid[g] = 1'b0;
       stream_done[g] = 1'b0;
@@ -888,6 +927,60 @@ module tb_alloc;
     finish_test("stream");
   endtask
 
+  // Measure allocations a cycle at three walk link read loads
+  task automatic contention_test();
+    int loads[3];
+    int all_allocs;
+    int all_cycles;
+    bit outside;
+    loads = '{0, 50, 100};
+    $display("tb_alloc: allocation rate with walk link reads");
+    returns_on = 1'b1;
+    record_pct = 100;
+    close_pct  = 0;
+    grant_pct  = 100;
+    foreach (loads[i]) begin
+      walk_pct = loads[i];
+      for (int g = 0; g < G; g++) begin
+        measure_cycles[g] = 0;
+        measure_allocs[g] = 0;
+      end
+      measure_on = 1'b1;
+      run(CONTENTION_CYCLES);
+      measure_on = 1'b0;
+      all_allocs = 0;
+      all_cycles = 0;
+      for (int g = 0; g < G; g++) begin
+        all_allocs += measure_allocs[g];
+        all_cycles += measure_cycles[g];
+      end
+      $display(
+          "tb_alloc: walk link reads in %0d %% of cycles: %0.3f allocations a cycle per group (%0d in %0d group cycles)",
+          walk_pct, real'(all_allocs) / real'(all_cycles), all_allocs, all_cycles);
+    end
+    walk_pct   = 0;
+
+    // Bring every entry back before the sweep
+    record_pct = 0;
+    for (int i = 0; i < 4 * ENTRIES + 200; i++) begin
+      step();
+      outside = 1'b0;
+      for (int g = 0; g < G; g++) begin
+        outside |= (out_list[g].size() != 0) || (ret_count[g].size() != 0);
+      end
+      if (!outside) begin
+        break;
+      end
+    end
+    run(16);
+    for (int g = 0; g < G; g++) begin
+      if ((out_list[g].size() != 0) || (ret_count[g].size() != 0)) begin
+        report(g, $sformatf("%0d entries still outside", out_list[g].size()));
+      end
+    end
+    finish_test("contention");
+  endtask
+
   int seed;
   string test_name;
   int expected_sweep;
@@ -912,6 +1005,7 @@ module tb_alloc;
       pool_ops[g] = 0;
       cuts[g] = 0;
       squashed[g] = 0;
+      late_squashed[g] = 0;
       reads_denied[g] = 0;
       reads_granted[g] = 0;
     end
@@ -920,8 +1014,13 @@ module tb_alloc;
       $display("tb_alloc: group %0d ops %0d fresh %0d reused %0d cuts %0d reads %0d/%0d denied", g,
                ops_seen[g], fresh_ops[g], pool_ops[g], cuts[g], reads_denied[g],
                reads_granted[g] + reads_denied[g]);
+      $display("tb_alloc: group %0d link reads %0d follows, %0d of them late", g, follows[g],
+               late_follows[g]);
       if (pool_ops[g] == 0) begin
         report(g, "no entry reused");
+      end
+      if (late_follows[g] == 0) begin
+        report(g, "no late follow");
       end
     end
     finish_test("random");
@@ -932,6 +1031,8 @@ module tb_alloc;
     for (int g = 0; g < G; g++) begin
       poisons[g] = MAX_POISON - 1;
       cuts[g] = 0;
+      squashed[g] = 0;
+      late_squashed[g] = 0;
       keep_target[g] = 0;
     end
     for (int i = 0; i < 20 * ENTRIES + 2000; i++) begin
@@ -950,7 +1051,9 @@ module tb_alloc;
       if (cuts[g] == 0) begin
         report(g, "no free-list cut seen");
       end
-      $display("tb_alloc: group %0d cuts %0d leaked %0d", g, cuts[g], leaked_total[g]);
+      $display(
+          "tb_alloc: group %0d cuts %0d leaked %0d, %0d squashed reads, %0d of them late follows",
+          g, cuts[g], leaked_total[g], squashed[g], late_squashed[g]);
     end
     finish_test("cut");
 
@@ -1007,6 +1110,9 @@ module tb_alloc;
     end
     finish_test("return");
 
+    // Measure the allocation rate while walk link reads contend for the port
+    contention_test();
+
     // Allocate everything once more, one record a cycle with every link read granted
     $display("tb_alloc: allocate every free entry");
     returns_on = 1'b0;
@@ -1053,6 +1159,7 @@ module tb_alloc;
       fresh_ops[g] = 0;
       cuts[g] = 0;
       squashed[g] = 0;
+      late_squashed[g] = 0;
     end
     record_pct  = 70;
     close_pct   = 10;
@@ -1066,8 +1173,9 @@ module tb_alloc;
       if (fresh_ops[g] != ENTRIES) begin
         report(g, $sformatf("%0d fresh entries after reset, expected %0d", fresh_ops[g], ENTRIES));
       end
-      $display("tb_alloc: group %0d cuts %0d leaked %0d, %0d squashed reads", g, cuts[g],
-               leaked_total[g], squashed[g]);
+      $display(
+          "tb_alloc: group %0d cuts %0d leaked %0d, %0d squashed reads, %0d of them late follows",
+          g, cuts[g], leaked_total[g], squashed[g], late_squashed[g]);
     end
     finish_test("reset_random_cut");
   endtask
@@ -1079,6 +1187,8 @@ module tb_alloc;
     cycle = 0;
     sweep_on = 1'b0;
     rate_on = 1'b0;
+    measure_on = 1'b0;
+    walk_pct = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
