@@ -896,7 +896,13 @@ would need.
        dropped. Short lists are spliced to the tail during the last 1,000
        of these cycles. alloc answers each link read two cycles after its grant and
        fails on a read of the list tail, on more than two reads in flight and
-       on an ``o_pf_expect`` that differs from its model.
+       on an ``o_pf_expect`` that differs from its model. Its bucket model
+       answers a follow from the latest prefetch read, granted one or two
+       cycles before, and the test fails on a follow without such a read and
+       on a read of the head while a prefetch read is in flight. alloc also
+       prints the allocations a cycle while walk link reads take the port in
+       0, 50 and 100 % of cycles with alternating priority. No limit is set,
+       and seeds 1 to 8 gave 1.00, 0.75 to 0.78 and 0.50.
    * - Bucket keeps a 512-crossing directory of four sublists per crossing
        (head, tail, count)
      - hit_loss_12, lane_efficiency_op, latency_target_500, latency_change
@@ -929,6 +935,10 @@ would need.
        prefetch response is counted only while ``i_pf_expect`` is high and a
        walk response always, and that a follow of an uncorrectable word, and
        a follow of that follow, are granted but neither answered nor
+       counted. It also issues late follows, after a walk read or an idle
+       cycle, both at random and in directed sequences. These check the
+       pointer used and that a late follow of an uncorrectable response, or
+       of a read that was not performed, is granted but neither answered nor
        counted.
    * - Expire decides each crossing once its window closes and splices an
        untriggered crossing back to the free lists
@@ -1336,8 +1346,8 @@ two reads in flight. The test sends no trigger and runs at 40 hits per
 crossing, so that every pool drains at close to one entry a cycle when its
 free list is first read. The list-path test listpath_flist_phantom counts the
 reads of that word which the bucket does not perform, and fails when there
-is none, and bucket_random checks that the bucket performs no follow of an
-uncorrectable word.
+is none, and bucket_random checks that the bucket performs no follow, early
+or late, of an uncorrectable word.
 
 The tests of Requests that meet rely on a few readings of the ports and the
 model. The model marks the head of the service queue as possibly lost in every
