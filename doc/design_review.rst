@@ -245,6 +245,23 @@ after the units had been laid out.
      - ``make pnr`` (every unit under the new constraints);
        ``make -C syn pnr-sta`` (reference and register clock latencies);
        ``make -C syn boundary`` (chains with the skew allowance), which
-       now shows the case: four chains from ``tgr_bucket.o_lnk_double``
-       through ``tgr_alloc`` fail by up to 858.9 ps, and the registered
-       link response that fixes them is not made yet
+       showed the case: four chains from ``tgr_bucket.o_lnk_double``
+       through ``tgr_alloc`` failed by up to 858.9 ps (see I2)
+   * - I2
+     - Under the constraints of I1, the uncorrectable flag of a link read
+       left ``tgr_bucket`` 1,261 ps after the reference clock, through the
+       link RAM macro, the word select and the SECDED decoder, and
+       ``tgr_alloc`` needed another 885 ps to its free-list cut. Four
+       chains failed, the worst by 858.9 ps, from the flag through the
+       cut to ``tgr_bucket.i_sw_valid``.
+     - Timing failure in silicon
+     - The link response leaves ``tgr_bucket`` from flops, two cycles
+       after the read. ``tgr_alloc`` keeps two prefetch reads in flight,
+       every read after the first follows the latest response inside the
+       bucket, and reads behind an uncorrectable pointer are squashed and
+       not performed. A walk chain steps every fourth cycle, and the walk
+       engine interleaves chains.
+     - ``alloc_stream`` (one allocation a cycle per group for 2,500
+       cycles); ``alloc``; ``bucket_random``; ``walk``; the list-path
+       tests and proofs; ``group_pipeline`` model; ``make -C syn
+       boundary``
