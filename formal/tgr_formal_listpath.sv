@@ -586,6 +586,8 @@ module tgr_formal_listpath
   logic [NUM_GROUPS-1:0] inv_read_list;
   logic [NUM_GROUPS-1:0] inv_read_alone;
   logic [NUM_GROUPS-1:0] inv_pool_room;
+  logic [NUM_GROUPS-1:0] inv_follow_source;
+  logic [NUM_GROUPS-1:0] late_follow;
   logic [NUM_GROUPS-1:0] inv_forward;
   logic [NUM_GROUPS-1:0] inv_s1_read;
   logic [NUM_GROUPS-1:0] inv_live_count;
@@ -627,6 +629,9 @@ module tgr_formal_listpath
     logic       [POOL_COUNT_W-1:0] reads;
     logic                          cut_wait;
     logic       [POOL_COUNT_W-1:0] pooled;
+    logic                          pf_took;
+    logic                          pf_took_1_r;
+    logic                          pf_took_2_r;
     logic                          s1_valid;
     bucket_op_t                    s1_op;
     logic                          s1_live;
@@ -664,6 +669,26 @@ module tgr_formal_listpath
     assign inv_read_alone[g] = (reads == '0) || !cut_wait;
     assign inv_pool_room[g] = (pooled + reads + POOL_COUNT_W'(cut_wait) <=
                                POOL_COUNT_W'(POOL_DEPTH));
+
+    // Keep the prefetch grants of the last two cycles
+    assign pf_took = pf_valid[g] && pf_grant[g];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pf_took_1_r <= 1'b0;
+        pf_took_2_r <= 1'b0;
+      end else begin
+        pf_took_1_r <= pf_took;
+        pf_took_2_r <= pf_took_1_r;
+      end
+    end
+
+    // Check the source of a prefetch read
+    // A read follows when a prefetch read was granted one or two cycles
+    // before and reads the head otherwise. No link word is corrupted here,
+    // so no read is squashed.
+    assign inv_follow_source[g] = !pf_took || (pf_follow[g] == (pf_took_1_r || pf_took_2_r));
+    assign late_follow[g] = pf_took && pf_follow[g] && !pf_took_1_r;
 
     // Read bucket stages
     assign s1_valid = u_bucket.g_group[g].u_group.s1_valid_r;
@@ -958,6 +983,7 @@ module tgr_formal_listpath
       assert (inv_read_list[watch_group_r]);
       assert (inv_read_alone[watch_group_r]);
       assert (inv_pool_room[watch_group_r]);
+      assert (inv_follow_source[watch_group_r]);
       assert (inv_forward[watch_group_r]);
       assert (inv_s1_read[watch_group_r]);
       assert (inv_live_count[watch_group_r]);
@@ -1051,6 +1077,12 @@ module tgr_formal_listpath
         int'(g_invariant[g].pooled) + int'(g_invariant[g].reads) +
         int'(g_invariant[g].cut_wait) <= POOL_DEPTH)
     else $error("tgr_formal_listpath: pool of group %0d overbooked", g);
+
+    a_follow_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_invariant[g].pf_took |->
+        pf_follow[g] == (g_invariant[g].pf_took_1_r || g_invariant[g].pf_took_2_r))
+    else $error("tgr_formal_listpath: prefetch read of group %0d follows the wrong source", g);
 
     a_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,7 @@ module tb_formal_sim;
   int unsigned watch_appends;
   int unsigned splices;
   int unsigned rows_freed;
+  int unsigned late_follows;
 
   // Harness stimulus
   logic [NUM_GROUPS-1:0] rec_valid;
@@ -94,10 +95,12 @@ module tb_formal_sim;
       watch_appends <= 0;
       splices       <= 0;
       rows_freed    <= 0;
+      late_follows  <= 0;
     end else begin
       watch_appends <= watch_appends + 32'(u_harness.watch_append);
       splices       <= splices + 32'($countones(u_harness.spl_take));
       rows_freed    <= rows_freed + 32'(u_harness.row_free_valid);
+      late_follows  <= late_follows + 32'($countones(u_harness.late_follow));
     end
   end
 
@@ -135,6 +138,13 @@ module tb_formal_sim;
     // Check that the watched entry came back
     if (watch_appends < 2) begin
       $display("tb_formal_sim: FAIL, the watched entry was handed out %0d times", watch_appends);
+      $fatal(1);
+    end
+
+    // Check that a prefetch read followed the response register
+    $display("tb_formal_sim: %0d prefetch reads followed the response register", late_follows);
+    if (late_follows == 0) begin
+      $display("tb_formal_sim: FAIL, no prefetch read followed the response register");
       $fatal(1);
     end
     $display("tb_formal_sim: PASS, seed %0d", seed);

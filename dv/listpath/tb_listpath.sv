@@ -274,6 +274,7 @@ module tb_listpath;
   // Link reads of the last two cycles, index 0 granted last cycle
   bit pf_go[G][2];
   bit pf_follows[G][2];
+  bit pf_late[G][2];
   bit pf_done[G][2];
   int pf_addr[G][2];
   int pf_tail[G][2];
@@ -309,6 +310,7 @@ module tb_listpath;
   longint st_rd_denied_write[G];
   longint st_wk_lost[G];
   longint st_write_held[G];
+  longint st_late_follow[G];
   int drops[G];
   int head_wait[G];
   int alloc_total[G];
@@ -450,6 +452,7 @@ module tb_listpath;
       for (int i = 0; i < 2; i++) begin
         pf_go[g][i] = 1'b0;
         pf_follows[g][i] = 1'b0;
+        pf_late[g][i] = 1'b0;
         pf_done[g][i] = 1'b0;
         pf_addr[g][i] = NO_ENTRY;
         pf_tail[g][i] = NO_ENTRY;
@@ -512,6 +515,7 @@ module tb_listpath;
       st_rd_denied_write[g] = 0;
       st_wk_lost[g] = 0;
       st_write_held[g] = 0;
+      st_late_follow[g] = 0;
     end
   endtask
 
@@ -636,6 +640,15 @@ module tb_listpath;
     end
   endfunction
 
+  // Check a resolved follow, or count it when it reads the word behind a cut
+  function automatic void check_follow(input int g, input bit done, input int e, input int tail);
+    if (done) begin
+      check_pf_read(g, e, tail);
+    end else if ((e != NO_ENTRY) && (e == squash_entry[g])) begin
+      squash_seen[g]++;
+    end
+  endfunction
+
   // Sample every handshake of the cycle before the clock edge
   task automatic observe();
     bit took_record[G];
@@ -649,6 +662,11 @@ module tb_listpath;
     int spliced[G];
     bit matched;
     bit answered;
+    bit grant_go;
+    bit grant_late;
+    bit grant_done;
+    int grant_addr;
+    int grant_tail;
 
     for (int g = 0; g < G; g++) begin
       spliced[g] = 0;
@@ -690,35 +708,57 @@ module tb_listpath;
       // Resolve the follow granted last cycle
       // Its address is the pointer of the response just checked, and it is
       // not performed when that response is uncorrectable or was not performed.
-      if (pf_go[g][0] && pf_follows[g][0]) begin
-        if (!pf_go[g][1]) begin
-          report($sformatf("group %0d follow granted without a prefetch read before it", g));
-          pf_done[g][0] = 1'b0;
-        end else begin
-          pf_done[g][0] = pf_done[g][1] && !lnk_double[g];
-          if (pf_done[g][1]) begin
-            pf_addr[g][0] = int'(lnk_next[g]);
-          end
-          if (pf_done[g][0]) begin
-            check_pf_read(g, pf_addr[g][0], pf_tail[g][0]);
-          end else if ((pf_addr[g][0] != NO_ENTRY) && (pf_addr[g][0] == squash_entry[g])) begin
-            squash_seen[g]++;
-          end
+      if (pf_go[g][0] && pf_follows[g][0] && !pf_late[g][0]) begin
+        pf_done[g][0] = pf_done[g][1] && !lnk_double[g];
+        if (pf_done[g][1]) begin
+          pf_addr[g][0] = int'(lnk_next[g]);
         end
+        check_follow(g, pf_done[g][0], pf_addr[g][0], pf_tail[g][0]);
+      end
+
+      // Take the link read grants of this cycle
+      // A follow with no prefetch read in the cycle before follows the read
+      // of the cycle before that, whose response is on the port now.
+      grant_go   = pf_valid[g] && pf_grant[g];
+      grant_late = 1'b0;
+      grant_done = 1'b1;
+      grant_addr = pf_follow[g] ? NO_ENTRY : int'(pf_entry[g]);
+      grant_tail = (flist[g].size() != 0) ? flist[g][$] : NO_ENTRY;
+      if (grant_go && pf_follow[g] && !pf_go[g][0]) begin
+        if (!pf_go[g][1]) begin
+          report($sformatf(
+                 "group %0d follow granted without a prefetch read one or two cycles before", g));
+          grant_done = 1'b0;
+        end else begin
+          grant_late = 1'b1;
+          grant_done = pf_done[g][1] && !lnk_double[g];
+          if (pf_done[g][1]) begin
+            grant_addr = int'(lnk_next[g]);
+          end
+          st_late_follow[g]++;
+          check_follow(g, grant_done, grant_addr, grant_tail);
+        end
+      end
+      if (grant_go && !pf_follow[g] &&
+          ((pf_go[g][0] && pf_done[g][0]) || (pf_go[g][1] && pf_done[g][1] && !lnk_double[g])))
+      begin
+        report($sformatf("group %0d head read granted with a prefetch read in flight", g));
       end
 
       // Shift the link read grants
       pf_go[g][1] = pf_go[g][0];
       pf_follows[g][1] = pf_follows[g][0];
+      pf_late[g][1] = pf_late[g][0];
       pf_done[g][1] = pf_done[g][0];
       pf_addr[g][1] = pf_addr[g][0];
       pf_tail[g][1] = pf_tail[g][0];
       wk_go[g][1] = wk_go[g][0];
-      pf_go[g][0] = pf_valid[g] && pf_grant[g];
+      pf_go[g][0] = grant_go;
       pf_follows[g][0] = pf_follow[g];
-      pf_done[g][0] = 1'b1;
-      pf_addr[g][0] = pf_follow[g] ? NO_ENTRY : int'(pf_entry[g]);
-      pf_tail[g][0] = (flist[g].size() != 0) ? flist[g][$] : NO_ENTRY;
+      pf_late[g][0] = grant_late;
+      pf_done[g][0] = grant_done;
+      pf_addr[g][0] = grant_addr;
+      pf_tail[g][0] = grant_tail;
       wk_go[g][0] = wk_valid[g] && wk_grant[g];
       if (pf_go[g][0] && wk_go[g][0]) begin
         report($sformatf("group %0d granted a prefetch and a walk link read together", g));
@@ -1456,6 +1496,8 @@ module tb_listpath;
                g, st_rd_denied_write[g], st_write_held[g]);
       $display("tb_listpath: %s group %0d: %0d steps lost on the link port", label, g,
                st_wk_lost[g]);
+      $display("tb_listpath: %s group %0d: %0d prefetch reads followed the response register",
+               label, g, st_late_follow[g]);
     end
   endtask
 
@@ -1744,6 +1786,7 @@ module tb_listpath;
 
   task automatic test_rw_per_cycle();
     bit bank_fail;
+    longint late_follows;
     phase_begin("rw_per_cycle");
     advance_en = 1'b1;
     cross_cycles = CROSSING_CYCLES;
@@ -1753,6 +1796,7 @@ module tb_listpath;
     rec_pct = 50;
     old_pct = 0;
     bank_fail = 1'b0;
+    late_follows = 0;
     for (int window = 0; window < 2; window++) begin
       // Measure fresh entries first, then entries recycled through the free list
       if (window == 1) begin
@@ -1770,7 +1814,11 @@ module tb_listpath;
         begin
           bank_fail = 1'b1;
         end
+        late_follows += st_late_follow[g];
       end
+    end
+    if (late_follows == 0) begin
+      report("no prefetch read followed the response register, case not reached");
     end
     if (bank_fail) begin
       report(
