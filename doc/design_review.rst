@@ -102,7 +102,7 @@ First review
      - Minor
      - The bank is in the low bits of the entry index, and the allocator
        picks a pool entry whose bank differs from the walk's read bank.
-     - ``listpath_rw_per_cycle`` (0.5 % to 0.9 % of walk reads lost)
+     - ``listpath_rw_per_cycle`` (0.2 % to 0.4 % of walk reads lost)
 
 Second review
 -------------

@@ -131,6 +131,12 @@ read_list          With one prefetch read in flight the list holds at least
 read_alone         No prefetch read is in flight while a cut waits.
 pool_room          Pooled entries plus the reads in flight and a waiting cut
                    are at most ``POOL_DEPTH``.
+follow_source      A granted prefetch read follows the response pointer
+                   exactly when a prefetch read was granted one or two cycles
+                   before, and reads the head otherwise. The harness keeps
+                   the prefetch grants of the last two cycles from the
+                   ports. No link word is corrupted in the harness, so no
+                   read is squashed.
 forward            The bucket's forward register holds the live flag and
                    directory word of the slot it last wrote.
 s1_read            An update that is not forwarded has read the current live
@@ -251,24 +257,33 @@ which reaches it, in a run outside the make targets, but it took 314 s at a
 load average of 14 to 17, close to two thirds of its time-out, so ``make
 formal`` keeps depth 12.
 
+A prefetch read that follows the response register (the walk was granted
+the link port in the cycle between) comes two cycles after the read it
+follows. Because no read is in flight before step 11, no such read occurs
+within depth 12, and ``follow_source`` is checked there for head reads and
+the follow of the cycle before only. The twins check the late follow. The
+harness marks each one in ``late_follow``, and ``tb_formal_sim`` prints
+their count and fails a seed without one. The eight seeds counted 415 to
+523 each.
+
 The present proofs were run one task at a time with ``make -C formal``
-on the design with the two-cycle link response, at a load average of 10 to
-13:
+on the design whose prefetch follows the response register, at a load
+average of 11 to 15:
 
 ================  =======  ==========  ================  ======
 Property          Mode     Depth       Engine            Time
 ================  =======  ==========  ================  ======
-conservation      bmc      12          smtbmc bitwuzla   106 s
-free_count        bmc      16          smtbmc bitwuzla   55 s
-single_alloc      bmc      17          smtbmc bitwuzla   64 s
-reuse             cover    14          smtbmc bitwuzla   43 s
-invariants        bmc      12          smtbmc bitwuzla   83 s
-sva_twins         sim      8 x 20,000  Verilator         30 s
+conservation      bmc      12          smtbmc bitwuzla   105 s
+free_count        bmc      16          smtbmc bitwuzla   54 s
+single_alloc      bmc      17          smtbmc bitwuzla   71 s
+reuse             cover    14          smtbmc bitwuzla   34 s
+invariants        bmc      12          smtbmc bitwuzla   99 s
+sva_twins         sim      8 x 20,000  Verilator         31 s
                            cycles
 ================  =======  ==========  ================  ======
 
 ``conservation_deep``, run alone through its target in ``formal/Makefile``,
-again found the first reuse in step 12 and passed at depth 13 in 343 s, the
+again found the first reuse in step 12 and passed at depth 13 in 365 s, the
 reuse search included.
 
 Conservation to the first reuse

@@ -125,7 +125,7 @@ read of `tgr_bucket` through `tgr_alloc` already fail it, by up to 858.9 ps
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
-| Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.50 % to 0.77 % per group on free-list entries, none on fresh entries | `make test` (`listpath_rw_per_cycle`) |
+| Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+396.5 ps after gate sizing), 169,014 cells, 128 macros | `make synth` |
