@@ -396,10 +396,9 @@ through the driving unit.
 =======================  =======================  =====================================  ================  ========
 Driver                   Load                     Logic                                  Chain             Closed
 =======================  =======================  =====================================  ================  ========
-bucket.o_lnk_double      alloc.i_lnk_double       link RAM macro, page and forward       alloc to bucket,  checked
-                                                  mux, SECDED decode / cut decision,     expire, csr
-                                                  list, pool and free count update
-bucket.o_lnk_double      walk.i_lnk_double        as above / chain live flags,           no                checked
+bucket.o_lnk_double      alloc.i_lnk_double       response flop / cut decision, list,    alloc to bucket,  checked
+                                                  pool and free count update             expire, csr
+bucket.o_lnk_double      walk.i_lnk_double        response flop / chain live flags,      no                checked
                                                   truncation queue push
 bucket.o_lnk_next        alloc.i_lnk_next         as above / list head                   no                checked
 bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                checked
@@ -505,7 +504,7 @@ input at its own 625 ps budget.
 Changes to the RTL
 ~~~~~~~~~~~~~~~~~~
 
-Eight changes close or widen the tightest chains and unit paths. Each is kept in its own
+Nine changes close or widen the tightest chains and unit paths. Each is kept in its own
 commit so that it can be taken alone, and the units they touch must be laid
 out again before their routed figures count.
 
@@ -566,6 +565,15 @@ Hit-buffer read data   alloc, walk     ``o_rd_data`` leaves ``tgr_alloc`` from
                                        synthesis. The walk's data read
                                        returns one more cycle later, three
                                        cycles after its grant.
+Link response          bucket, alloc,  ``o_lnk_next``, ``o_lnk_single`` and
+register               walk            ``o_lnk_double`` leave ``tgr_bucket``
+                                       from flops, two cycles after the
+                                       read. The allocator keeps two
+                                       prefetch reads in flight and the
+                                       follow stays inside the bucket, so a
+                                       group still allocates one entry a
+                                       cycle. A walk chain steps every fourth
+                                       cycle.
 =====================  ==============  ========================================
 
 Figures
