@@ -727,13 +727,13 @@ Synthesis of ``tgr_top``
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                169,014                  ``make synth``
+Cells                                172,997                  ``make synth``
 Macros                               64 fakeram_256x64,       ``make synth``
                                      64 fakeregfile_128x64
-Area, macros included                85,400 um2               ``make synth``
+Area, macros included                85,961 um2               ``make synth``
 Worst setup slack                    +136.9 ps                ``make synth``
 Total negative slack                 0 ps                     ``make synth``
-Worst setup slack after sizing       +396.5 ps                ``make synth``
+Worst setup slack after sizing       +509.1 ps                ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
@@ -741,8 +741,9 @@ Smoke test on the netlist            passed on seeds 1 to 3   ``make -C syn
                                                               gl-test``
 ===================================  =======================  ==================
 
-The synthesis figures above were measured again on the RTL as committed
-with this document and are unchanged.
+The synthesis figures above were measured on the RTL as committed with
+this document, with the link response register and the deeper walk hit
+FIFO, which added 3,983 cells.
 
 The figures are taken before placement, so nets carry no wire load and no
 buffers other than those synthesis inserted. ``repair_design`` on the unplaced
@@ -795,7 +796,8 @@ Layout of units
 ~~~~~~~~~~~~~~~
 
 Each unit is laid out alone at full size with ``make pnr PNR_UNITS=<unit>``,
-one unit per call with ``NUM_CORES=4``, from the RTL, ``syn/config.mk`` and
+one unit per call with ``NUM_CORES=4`` (``NUM_CORES=6`` in detailed routing of ``tgr_alloc``
+and ``tgr_bucket``), from the RTL, ``syn/config.mk`` and
 ``syn/constraint.sdc`` as committed with this document. The port report of
 every unit that passed is committed as ``syn/ports/<unit>.rpt`` with the
 fingerprint of those files. Cells are the placed standard cells, tap cells
