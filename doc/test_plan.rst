@@ -1030,6 +1030,17 @@ would need.
        answers each link read two cycles after its grant. A
        top-level cover would need a hierarchical path to the walk slots in
        ``dv/tb/tb_paths.svh`` and a count of cycles with four walks busy.
+   * - A walk group reads one entry a cycle while four of its chains are
+       ready, and one chain steps every fourth cycle
+     - None
+     - The link reads of a group are not counted at the ports.
+     - walk_rate grants every link and data read at once and takes every
+       event item. It walks one chain of 500 entries in group 0, then four
+       such chains in one walk, and counts the link reads of group 0 over
+       400 cycles, 50 cycles after the first read. It fails when the four
+       chains read less than one link a cycle, or when the single chain reads
+       faster than one link every four cycles or two links less than four
+       cycles apart. The hits of both walks are checked as in walk.
    * - Each walk is bounded by the bucket counts
      - Every test, random_init, hit_loss_12
      - Every test starts from a random initial state, so the link of a

@@ -5,6 +5,11 @@ module tb_walk;
 
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int TB_ENTRIES = GROUP_ENTRIES;
+  localparam int RATE_GROUP = 0;
+  localparam int RATE_LENGTH = 500;
+  localparam int RATE_SETTLE = 50;
+  localparam int RATE_WINDOW = 400;
+  localparam int STEP_CYCLES = 4;
 
   // Expected event
   class event_c;
@@ -113,6 +118,8 @@ module tb_walk;
   int single_pct;
   int skip_pct;
   int stall_cycles;
+  string test_name;
+  bit rate_mode;
 
   // Progress
   int passed;
@@ -136,6 +143,13 @@ module tb_walk;
   int truncated_pulses;
   event_c cur_ev;
   int recv_hits;
+
+  // Link read rate
+  bit rate_open;
+  int rate_cycles;
+  int rate_reads;
+  int last_read_cycle;
+  int min_read_gap;
 
   tgr_walk u_walk (
       .i_clk          (clk),
@@ -221,45 +235,50 @@ module tb_walk;
     return low + int'($urandom % 32'(high - low + 1));
   endfunction
 
+  // Build the list of one group of a new crossing
+  function automatic void make_list(int crossing, int g, int len, ref int entries[$]);
+    int row;
+    row = crossing % HELD_ROWS;
+    entries = {};
+    for (int i = 0; i < len; i++) begin
+      int e;
+      int owner_row;
+      e = alloc_ptr[g];
+      alloc_ptr[g] = (alloc_ptr[g] + 1) % TB_ENTRIES;
+      owner_row = owner_m[g][e] % HELD_ROWS;
+      if (owner_m[g][e] >= 0 && row_cross[owner_row] == owner_m[g][e] && row_ref[owner_row] != 0) begin
+        $display("FAIL: testbench entry pool wrapped onto a live list");
+        failed++;
+      end
+      owner_m[g][e] = crossing;
+      rec_m[g][e] = rec_t'({2'(g), 12'(e), 16'($urandom), 32'($urandom)});
+      link_err_m[g][e] = 0;
+      link_next_m[g][e] = -1;
+      entries.push_back(e);
+    end
+    for (int i = 0; i + 1 < len; i++) begin
+      link_next_m[g][entries[i]] = entries[i+1];
+    end
+    held_m[row][g].truncated  = 1'b0;
+    held_m[row][g].list.head  = (len > 0) ? ENTRY_W'(entries[0]) : ENTRY_W'($urandom);
+    held_m[row][g].list.tail  = (len > 0) ? ENTRY_W'(entries[len-1]) : ENTRY_W'($urandom);
+    held_m[row][g].list.count = COUNT_W'(len);
+  endfunction
+
   // Build the lists of one new crossing
   function automatic void make_crossing(int crossing);
-    int row;
     int len;
     int entries[$];
-    row = crossing % HELD_ROWS;
-    row_cross[row] = crossing;
+    row_cross[crossing%HELD_ROWS] = crossing;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       len = random_range(0, max_len);
-      entries = {};
-      for (int i = 0; i < len; i++) begin
-        int e;
-        int owner_row;
-        e = alloc_ptr[g];
-        alloc_ptr[g] = (alloc_ptr[g] + 1) % TB_ENTRIES;
-        owner_row = owner_m[g][e] % HELD_ROWS;
-        if (owner_m[g][e] >= 0 && row_cross[owner_row] == owner_m[g][e] && row_ref[owner_row] != 0) begin
-          $display("FAIL: testbench entry pool wrapped onto a live list");
-          failed++;
-        end
-        owner_m[g][e] = crossing;
-        rec_m[g][e] = rec_t'({2'(g), 12'(e), 16'($urandom), 32'($urandom)});
-        link_err_m[g][e] = 0;
-        link_next_m[g][e] = -1;
-        entries.push_back(e);
-      end
-      for (int i = 0; i + 1 < len; i++) begin
-        link_next_m[g][entries[i]] = entries[i+1];
-      end
+      make_list(crossing, g, len, entries);
       if (len >= 2 && random_range(0, 99) < single_pct) begin
         link_err_m[g][entries[random_range(0, len-2)]] = 1;
       end
       if (len >= 2 && random_range(0, 99) < double_pct) begin
         link_err_m[g][entries[random_range(0, len-2)]] = 2;
       end
-      held_m[row][g].truncated  = 1'b0;
-      held_m[row][g].list.head  = (len > 0) ? ENTRY_W'(entries[0]) : ENTRY_W'($urandom);
-      held_m[row][g].list.tail  = (len > 0) ? ENTRY_W'(entries[len-1]) : ENTRY_W'($urandom);
-      held_m[row][g].list.count = COUNT_W'(len);
     end
   endfunction
 
@@ -315,6 +334,41 @@ module tb_walk;
     if (burst_left != 0) begin
       burst_left--;
     end
+    created++;
+  endfunction
+
+  // Create a served walk with one long list per crossing in the rate group
+  function automatic void make_rate_event(int window);
+    event_c e;
+    int entries[$];
+    e = new;
+    e.id = created;
+    cur_cross += window;
+    for (int c = cur_cross - window + 1; c <= cur_cross; c++) begin
+      row_cross[c%HELD_ROWS] = c;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        make_list(c, g, (g == RATE_GROUP) ? RATE_LENGTH : 0, entries);
+      end
+    end
+    last_made = cur_cross;
+    e.served = 1'b1;
+    e.window = window;
+    e.first_row = (cur_cross - window + 1) % HELD_ROWS;
+    e.desc.skipped = 1'b0;
+    e.desc.tag = TAG_W'($urandom);
+    e.desc.bcid = BCID_W'($urandom);
+    e.desc.l1id = L1ID_W'(created);
+    e.desc.window = WIN_W'(window);
+    e.desc.lost = LOST_W'($urandom);
+    for (int k = 0; k < window; k++) begin
+      row_ref[(e.first_row+k)%HELD_ROWS]++;
+      hr_ev_q.push_back(e);
+      hr_off_q.push_back(k);
+    end
+    wd_q.push_back(e);
+    served_count++;
+    desc_q.push_back(e);
+    expect_q.push_back(e);
     created++;
   endfunction
 
@@ -501,12 +555,12 @@ module tb_walk;
   // Run the models on every clock
   always @(posedge clk) begin
     cycle++;
-    hr_rand_r   <= (random_range(0, 99) < 70);
-    wmsg_rand_r <= (random_range(0, 99) < 60);
-    item_rand_r <= (random_range(0, 99) < 75);
+    hr_rand_r   <= rate_mode || (random_range(0, 99) < 70);
+    wmsg_rand_r <= rate_mode || (random_range(0, 99) < 60);
+    item_rand_r <= rate_mode || (random_range(0, 99) < 75);
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      wk_rand_r[g] <= (random_range(0, 99) < 70);
-      rd_rand_r[g] <= (random_range(0, 99) < 80);
+      wk_rand_r[g] <= rate_mode || (random_range(0, 99) < 70);
+      rd_rand_r[g] <= rate_mode || (random_range(0, 99) < 80);
     end
 
     if (rst_n) begin
@@ -538,6 +592,20 @@ module tb_walk;
         rd_data[g] <= rd_late[g];
       end
 
+      // Count link reads of the rate group
+      if (rate_open) begin
+        rate_cycles++;
+      end
+      if (wk_valid[RATE_GROUP] && wk_grant[RATE_GROUP]) begin
+        if (rate_open) begin
+          rate_reads++;
+        end
+        if (last_read_cycle >= 0 && cycle - last_read_cycle < min_read_gap) begin
+          min_read_gap = cycle - last_read_cycle;
+        end
+        last_read_cycle = cycle;
+      end
+
       // Held rows, then messages
       if (hr_valid && hr_grant) begin
         serve_held_row();
@@ -566,7 +634,7 @@ module tb_walk;
         void'(wd_q.pop_front());
       end
       if (!wd_valid || wd_ready) begin
-        if (wd_q.size() != 0 && random_range(0, 99) < 50) begin
+        if (wd_q.size() != 0 && (rate_mode || random_range(0, 99) < 50)) begin
           wd_valid <= 1'b1;
           wd.first_row <= HELD_W'(wd_q[0].first_row);
           wd.window <= WIN_W'(wd_q[0].window);
@@ -580,7 +648,7 @@ module tb_walk;
         void'(desc_q.pop_front());
       end
       if (!ev_valid || ev_ready) begin
-        if (desc_q.size() != 0 && random_range(0, 99) < 60) begin
+        if (desc_q.size() != 0 && (rate_mode || random_range(0, 99) < 60)) begin
           ev_valid <= 1'b1;
           ev <= desc_q[0].desc;
         end else begin
@@ -617,6 +685,52 @@ module tb_walk;
       finish_test();
     end
   end
+
+  // Measure the link reads of one walk in the rate group
+  task automatic measure_rate(input int window, output int reads, output int cycles);
+    last_read_cycle = -1;
+    min_read_gap = WATCHDOG_CYCLES;
+    make_rate_event(window);
+    wait (last_read_cycle >= 0);
+    repeat (RATE_SETTLE) @(posedge clk);
+    rate_cycles = 0;
+    rate_reads  = 0;
+    rate_open   = 1'b1;
+    repeat (RATE_WINDOW) @(posedge clk);
+    rate_open = 1'b0;
+    reads = rate_reads;
+    cycles = rate_cycles;
+    wait (completed == created);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Run one chain, then four chains, in the rate group
+  task automatic run_rate();
+    int reads;
+    int cycles;
+    $display("tb_walk: one chain of %0d entries in group %0d", RATE_LENGTH, RATE_GROUP);
+    measure_rate(1, reads, cycles);
+    $display("tb_walk: one chain: %0d link reads in %0d cycles, %0.3f a cycle", reads, cycles,
+             real'(reads) / real'(cycles));
+    check(cycles >= RATE_WINDOW - 1, $sformatf("one chain measured over %0d cycles", cycles));
+    check(reads * STEP_CYCLES <= cycles + STEP_CYCLES - 1, $sformatf(
+          "one chain read %0d links in %0d cycles, faster than one every %0d",
+          reads,
+          cycles,
+          STEP_CYCLES
+          ));
+    check(min_read_gap >= STEP_CYCLES, $sformatf(
+          "one chain read two links %0d cycles apart", min_read_gap));
+
+    $display("tb_walk: %0d chains of %0d entries in group %0d", WIN_MAX, RATE_LENGTH, RATE_GROUP);
+    measure_rate(WIN_MAX, reads, cycles);
+    $display("tb_walk: %0d chains: %0d link reads in %0d cycles, %0.3f a cycle", WIN_MAX, reads,
+             cycles, real'(reads) / real'(cycles));
+    check(cycles >= RATE_WINDOW - 1, $sformatf(
+          "%0d chains measured over %0d cycles", WIN_MAX, cycles));
+    check(reads >= cycles, $sformatf(
+          "%0d chains read %0d links in %0d cycles, below one a cycle", WIN_MAX, reads, cycles));
+  endtask
 
   task automatic finish_test();
     int live_rows;
@@ -657,8 +771,17 @@ module tb_walk;
     if (!$value$plusargs("single_pct=%d", single_pct)) single_pct = 5;
     if (!$value$plusargs("skip_pct=%d", skip_pct)) skip_pct = 20;
     if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 4000;
-    $display("tb_walk: %0d events, lists up to %0d, %0d%% double and %0d%% single link errors",
-             num_events, max_len, double_pct, single_pct);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    rate_mode = (test_name == "rate");
+    if (rate_mode) begin
+      num_events = 0;
+      double_pct = 0;
+      single_pct = 0;
+      $display("tb_walk: link read rate with every read granted and every item taken");
+    end else begin
+      $display("tb_walk: %0d events, lists up to %0d, %0d%% double and %0d%% single link errors",
+               num_events, max_len, double_pct, single_pct);
+    end
 
     passed = 0;
     failed = 0;
@@ -671,6 +794,11 @@ module tb_walk;
     burst_left = 0;
     stall_left = 0;
     cur_ev = null;
+    rate_open = 1'b0;
+    rate_cycles = 0;
+    rate_reads = 0;
+    last_read_cycle = -1;
+    min_read_gap = WATCHDOG_CYCLES;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       alloc_ptr[g] = 0;
       for (int e = 0; e < TB_ENTRIES; e++) begin
@@ -706,8 +834,12 @@ module tb_walk;
     rst_n <= 1'b1;
     $display("tb_walk: reset released");
 
-    wait (completed == num_events);
-    repeat (200) @(posedge clk);
+    if (rate_mode) begin
+      run_rate();
+    end else begin
+      wait (completed == num_events);
+      repeat (200) @(posedge clk);
+    end
     finish_test();
   end
 
