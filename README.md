@@ -154,7 +154,8 @@ The synthesis figures are taken before placement, without wire loads, and
 | Issue | Reason |
 |---|---|
 | Five units not laid out under the present constraints | `tgr_ingress`, `tgr_trig`, `tgr_walk`, `tgr_evb` and `tgr_expire` were last laid out with their ports timed from the ideal edge, which credited their inputs with the whole insertion delay of their own tree, and before the hold margin. Those runs closed, but their figures no longer count, and the units have no committed port report. `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
-| Link read chains from `tgr_bucket` through `tgr_alloc` fail the unit-boundary check | `make -C syn boundary` needs the committed port reports of all ten units and has five. Of the 29 chains between those units, 25 fit and 4 fail: `o_lnk_double` of `tgr_bucket` leaves 1,261 ps after the reference clock, and in `tgr_alloc` it takes 885 ps more to the free-list cut (-263.0 ps), and further to the splice write valid back to `tgr_bucket` (-858.9 ps) and to the counters of `tgr_csr` (-713.3 ps and -237.8 ps). These chains passed only while the inputs of `tgr_alloc` were credited with its own clock insertion delay. The fix, a registered link response taken a cycle later by `tgr_alloc` and `tgr_walk`, is described in doc/implementation.rst and changes three units. |
+| A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
+| Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
 | Formal proofs are bounded | Conservation is proved to 12 cycles in `make formal` and to 13 cycles, the first reuse of an entry, in `make formal-deep`, and single allocation to 17. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
