@@ -953,10 +953,7 @@ and the smoke test itself runs in under two seconds.
 
 The smoke test passed on the netlist of the RTL as committed with this
 document, with ``SEED="1 2 3"`` (3,756, 3,763 and 3,735 checks). The build
-took 1,143 s with three jobs while layout runs shared the machine. The
-testbench of that run predates the calibration wait of the end-of-test
-drain, which the smoke test does not reach, and the run was not repeated
-with the present testbench. The
+took 1,436 s with three jobs while layout runs shared the machine. The
 single_error, link_error, link_error_data, group_empty, flist_error,
 flist_phantom, scrub and mixed tests cannot run on the netlist, because they
 write into the link RAM array or into copy 0 of LATENCY, and neither exists as

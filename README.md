@@ -128,9 +128,9 @@ read of `tgr_bucket` through `tgr_alloc` already fail it, by up to 858.9 ps
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+396.5 ps after gate sizing), 169,014 cells, 128 macros | `make synth` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+509.1 ps after gate sizing), 172,997 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_bucket` (setup +197.1 ps WC, hold +9.1 ps BC, 1,114 hold buffers, 74.7 ps clock skew at BC), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations, and so does `tgr_alloc` (+103.3 ps, +19.9 ps, 2,423, 159.1 ps). The other five units have not been laid out under these constraints | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
-| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), with the testbench before the calibration wait of its drain, which smoke does not reach, and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 and 100 of seeds 401 to 500 pass on the RTL and testbench as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 cycles,
