@@ -40,6 +40,23 @@ def keep_worst(table, key, slack):
         table[key] = slack
 
 
+def keep_bit(table, name, slack):
+    match = re.match(r"(.*)\[(\d+)\]$", name)
+    if match:
+        table.setdefault(match.group(1), {})[int(match.group(2))] = slack
+
+
+def top_nets():
+    """Return the net of tgr_top on each port of each unit instance."""
+    with open(os.path.join(REPO, "rtl", "tgr_top.sv")) as handle:
+        text = re.sub(r"//.*", "", handle.read())
+    nets = {}
+    for module, body in re.findall(r"\b(tgr_\w+)\s+u_\w+\s*\((.*?)\);", text, flags=re.S):
+        for port, net in re.findall(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)", body):
+            nets[(module, port)] = net
+    return nets
+
+
 def unit_sources(unit):
     """Return the files that the layout of a unit is built from, in path order."""
     with open(os.path.join(REPO, "rtl", "tgr_top.f")) as handle:
@@ -95,6 +112,7 @@ def read_report(path):
     if not os.path.isfile(path):
         raise ReportError(f"{path} is missing")
     outputs, inputs, through = {}, {}, {}
+    out_bits, in_bits = {}, {}
     period = None
     stamp = None
     latency = []
@@ -117,8 +135,10 @@ def read_report(path):
                 latency.append(" ".join(fields))
             elif len(fields) == 3 and fields[0] == "out":
                 keep_worst(outputs, bus(fields[1]), to_slack(fields[2], where))
+                keep_bit(out_bits, fields[1], to_slack(fields[2], where))
             elif len(fields) == 3 and fields[0] == "in":
                 keep_worst(inputs, bus(fields[1]), to_slack(fields[2], where))
+                keep_bit(in_bits, fields[1], to_slack(fields[2], where))
             elif len(fields) == 4 and fields[0] == "thru":
                 key = (bus(fields[1]), bus(fields[2]))
                 keep_worst(through, key, to_slack(fields[3], where))
@@ -128,7 +148,8 @@ def read_report(path):
         raise ReportError(f"{path} has no end mark, the report is incomplete")
     if period is None or abs(period - PERIOD) > 0.05:
         raise ReportError(f"{path}: period {period} differs from {PERIOD}")
-    return {"out": outputs, "in": inputs, "thru": through, "stamp": stamp, "latency": latency}
+    return {"out": outputs, "in": inputs, "thru": through, "stamp": stamp, "latency": latency,
+            "out_bits": out_bits, "in_bits": in_bits}
 
 
 def check_stamp(unit, report, path):
@@ -178,8 +199,42 @@ def figure(reports, unit, kind, key, what):
     return table[key]
 
 
-def check_row(row, reports):
+def bit_pair(row, reports, nets):
+    """Return the worst bit of a direct connection as (start, end, bit), or None.
+
+    A driver bus and a load bus on the same whole net of tgr_top carry each bit
+    from one port to the other, so their slacks are paired bit by bit."""
+    driver, source = split(row["driver"])
+    load, sink = split(row["load"])
+    if row["through"] or row["top"] or driver == "top":
+        return None
+    net = nets.get((driver, source))
+    if not net or not re.fullmatch(r"\w+", net) or nets.get((load, sink)) != net:
+        return None
+    if driver not in reports or load not in reports:
+        return None
+    outs = reports[driver]["out_bits"].get(source)
+    ins = reports[load]["in_bits"].get(sink)
+    if not outs or not ins or set(outs) != set(ins):
+        return None
+    if any(outs[bit] is None or ins[bit] is None for bit in outs):
+        return None
+    worst = None
+    for bit in sorted(outs):
+        start = PERIOD - IO_DELAY - outs[bit]
+        end = PERIOD - IO_DELAY - ins[bit]
+        if worst is None or start + end > worst[0] + worst[1]:
+            worst = (start, end, bit)
+    return worst
+
+
+def check_row(row, reports, nets):
     """Return the margin of one chain and the parts that make it up."""
+    paired = bit_pair(row, reports, nets)
+    if paired:
+        start, end, bit = paired
+        total = start + end + WIRE + SKEW
+        return PERIOD - total, [start, end], WIRE, bit
     unit, port = split(row["driver"])
     if unit == "top":
         start = IO_DELAY
@@ -195,7 +250,7 @@ def check_row(row, reports):
     parts.append(PERIOD - IO_DELAY - figure(reports, unit, "in", port, f"input {port}"))
     wire = WIRE * (len(row["through"]) + 1)
     total = sum(parts) + wire + row["top"] + SKEW
-    return PERIOD - total, parts, wire
+    return PERIOD - total, parts, wire, None
 
 
 def main():
@@ -258,6 +313,7 @@ def main():
             unreadable += 1
 
     # Check every chain
+    nets = top_nets()
     failed = 0
     for row in rows:
         chain = " > ".join([row["driver"]] + row["through"] + [row["load"]])
@@ -266,7 +322,7 @@ def main():
             failed += 1
             continue
         try:
-            margin, parts, wire = check_row(row, reports)
+            margin, parts, wire, bit = check_row(row, reports, nets)
         except ReportError as error:
             print(f"FAILED  missing  {chain}  ({error})")
             failed += 1
@@ -275,6 +331,8 @@ def main():
         if row["top"]:
             detail += f" + {row['top']:.0f} top"
         detail += f" + {SKEW:.0f} skew"
+        if bit is not None:
+            detail += f", worst bit [{bit}]"
         status = "ok    " if margin >= 0 else "FAILED"
         failed += margin < 0
         print(f"{status}  {margin:+7.1f}  {chain}  ({detail})")
