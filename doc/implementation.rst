@@ -819,11 +819,11 @@ propagated clock.
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
 Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
-tgr_ingress  --      --      --           --                 --         --        --           --        --            --                    --        not laid out
-tgr_alloc    53,464  64      117,118 um2  0                  +103.3 ps  +36.5 ps  +446.1 ps    +19.9 ps  2,423         496.1 ps              159.1 ps  passed
-tgr_bucket   45,513  60      49,293 um2   0                  +197.1 ps  +27.7 ps  +622.2 ps    +9.1 ps   1,114         416.3 ps              74.7 ps   passed
+tgr_ingress  23,679  0       7,710 um2    0                  +12.2 ps   +33.7 ps  +658.2 ps    +15.0 ps  334           197.0 ps              24.2 ps   passed
+tgr_alloc    54,637  64      117,118 um2  0                  +28.9 ps   +47.4 ps  +427.4 ps    +4.1 ps   2,744         530.3 ps              151.7 ps  passed
+tgr_bucket   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
 tgr_expire   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
-tgr_trig     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_trig     27,781  0       9,354 um2    0                  +400.0 ps  +46.9 ps  +975.4 ps    +15.8 ps  81            217.4 ps              21.4 ps   passed
 tgr_walk     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
 tgr_evb      --      --      --           --                 --         --        --           --        --            --                    --        not laid out
 tgr_enc      6,303   0       1,968 um2    0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps   passed

@@ -117,10 +117,10 @@ read of `tgr_bucket` through `tgr_alloc` already fail it, by up to 858.9 ps
 
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
-| Records lost at 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | none, on each of three seeds | 0 of 2,400,274, 2,397,738 and 2,399,279 records, no event truncated | `make test` (`hit_loss_12`, `hit_loss_12_seed2`, `hit_loss_12_seed3`) |
-| Records lost at 20 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | under 0.1 %, every loss counted, on each of three seeds | 0 of 3,998,922, 4,004,122 and 4,002,594 records, no event truncated | `make test` (`hit_loss_20`, `hit_loss_20_seed2`, `hit_loss_20_seed3`) |
+| Records lost at 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | none, on each of three seeds | 0 of 2,401,069, 2,398,597 and 2,398,895 records, no event truncated | `make test` (`hit_loss_12`, `hit_loss_12_seed2`, `hit_loss_12_seed3`) |
+| Records lost at 20 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | under 0.1 %, every loss counted, on each of three seeds | 0 of 3,997,842, 3,999,707 and 4,001,679 records, no event truncated | `make test` (`hit_loss_20`, `hit_loss_20_seed2`, `hit_loss_20_seed3`) |
 | Blocks carrying event data while event data waits, one trigger per 20 crossings, LATENCY 100, no service frames | at least 95 %, no trigger skipped | 99.87 % over 5,288 blocks, none skipped | `make test` (`lane_efficiency`) |
-| Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.63 %, 96.62 % and 96.60 % over 88,268, 87,753 and 85,912 blocks, none skipped or lost, at most 22 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
+| Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.58 %, 96.56 % and 96.63 % over 85,566, 84,118 and 87,895 blocks, none skipped or lost, at most 22 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
 | Records taken with all eight ports offering in every cycle, LATENCY 16, 200 crossings | at least 44 per crossing, no port waiting more than 4 cycles | 44.1 per crossing (8,816 records), longest wait 3 cycles, on seeds 34 and 35 | `make test` (`ingress_rate`, `ingress_fair`) |
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
@@ -131,7 +131,7 @@ read of `tgr_bucket` through `tgr_alloc` already fail it, by up to 858.9 ps
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+509.1 ps after gate sizing), 172,997 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_bucket` (setup +197.1 ps WC, hold +9.1 ps BC, 1,114 hold buffers, 74.7 ps clock skew at BC), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations, and so does `tgr_alloc` (+103.3 ps, +19.9 ps, 2,423, 159.1 ps). The other five units have not been laid out under these constraints | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 and 100 of seeds 401 to 500 pass on the RTL and testbench as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 pass on the RTL and testbench as committed. Seeds 401 to 500 passed before the link response register and were not run again | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 cycles,
 including the induction invariants at 12, and `make formal-deep` proves
