@@ -73,7 +73,7 @@ or branch and have no points.
 Results
 -------
 
-The figures below were measured by ``make coverage`` over the 86 tests of
+The figures below were measured by ``make coverage`` over the 91 tests of
 ``dv/tests.list``, none of them listed as known. Every test passed.
 
 ==============================  ==================  ==================
@@ -88,13 +88,13 @@ File                            Lines               Branch arms
 ``prim/tgr_skid.sv``            31/31 (100 %)       8/8 (100 %)
 ``prim/tgr_tmr_copy.sv``        5/5 (100 %)         2/2 (100 %)
 ``prim/tgr_tmr_reg.sv``         1/1 (100 %)         2/2 (100 %)
-``tgr_alloc_group.sv``          93/93 (100 %)       46/46 (100 %)
-``tgr_bucket_group.sv``         86/92 (93.5 %)      40/40 (100 %)
+``tgr_alloc_group.sv``          120/120 (100 %)     56/56 (100 %)
+``tgr_bucket_group.sv``         103/109 (94.5 %)    48/48 (100 %)
 ``tgr_csr.sv``                  103/103 (100 %)     28/28 (100 %)
 ``tgr_enc.sv``                  126/126 (100 %)     28/28 (100 %)
 ``tgr_evb.sv``                  87/89 (97.8 %)      30/30 (100 %)
 ``tgr_expire.sv``               115/115 (100 %)     48/48 (100 %)
-``tgr_ingress.sv``              94/94 (100 %)       18/18 (100 %)
+``tgr_ingress.sv``              104/104 (100 %)     22/22 (100 %)
 ``tgr_ingress_port.sv``         70/70 (100 %)       14/14 (100 %)
 ``tgr_ingress_stream.sv``       23/23 (100 %)       8/8 (100 %)
 ``tgr_lane.sv``                 87/87 (100 %)       23/24 (95.8 %)
@@ -103,8 +103,8 @@ File                            Lines               Branch arms
 ``tgr_trig_queue.sv``           105/106 (99.1 %)    41/42 (97.6 %)
 ``tgr_trig_time.sv``            113/113 (100 %)     36/36 (100 %)
 ``tgr_walk.sv``                 193/193 (100 %)     70/70 (100 %)
-``tgr_walk_engine.sv``          85/85 (100 %)       32/32 (100 %)
-**Total**                       1648/1670 (98.7 %)  563/566 (99.5 %)
+``tgr_walk_engine.sv``          98/98 (100 %)       38/38 (100 %)
+**Total**                       1715/1737 (98.7 %)  591/594 (99.5 %)
 ==============================  ==================  ==================
 
 Lines not reached
@@ -119,7 +119,7 @@ File                            Lines       Reason
 ``prim/tgr_secded_dec.sv``      16 to 22    constant function that sizes the
                                             parity, evaluated at elaboration
 ``prim/tgr_secded_enc.sv``      14 to 20    as above
-``tgr_bucket_group.sv``         36 to 42    as above
+``tgr_bucket_group.sv``         38 to 44    as above
 ``prim/tgr_rr_multi.sv``        28          clamp of a grant limit above the
                                             largest number of grants, the
                                             ``?:`` then arm
@@ -150,37 +150,39 @@ merged database under their own labels.
 =====================================================  =========================  ===========
 Cover point                                            Label                      Hits
 =====================================================  =========================  ===========
-Record taken in the closing strobe's cycle             stored at close            1,381
-Record taken in the cycle after the closing strobe     late after close           1,396
-Record late by its stamp (unresolved or unsynced)      late unsynced,             52,899
+Record taken in the closing strobe's cycle             stored at close            1,304
+Record taken in the cycle after the closing strobe     late after close           1,313
+Record late by its stamp (unresolved or unsynced)      late unsynced,             51,057
                                                        late unresolved
-Trigger skipped before synchronization                 skip unsynced              156
-Trigger skipped because its window is closed           skip closed                2,347
-Trigger skipped for capacity                           capacity skip              2,571
-Trigger lost with the skip queue full                  lost                       2,450
-Close schedule kept for the old values after a BCR     old-schedule closes        671
-Two BCRs 20 crossings apart                            close BCR pairs            379
-Stamp resolved in an older epoch                       older epoch                240,323
-Calibration trigger and TRIG on one strobe             calibration with TRIG      47
-CAL while a calibration trigger is armed               CAL ignored                242
-Readback frame                                         readback frames            5,917
-Every group out of entries                             groups out of entries      255
-Single-bit link error corrected in a walk              corrected events           21
-Uncorrectable link error in a walk                     uncorrectable walks,       10
+Trigger skipped before synchronization                 skip unsynced              256
+Trigger skipped because its window is closed           skip closed                2,350
+Trigger skipped for capacity                           capacity skip              2,831
+Trigger lost with the skip queue full                  lost                       3,251
+Close schedule kept for the old values after a BCR     old-schedule closes        542
+Two BCRs 20 crossings apart                            close BCR pairs            350
+Stamp resolved in an older epoch                       older epoch                227,197
+Calibration trigger and TRIG on one strobe             calibration with TRIG      42
+CAL while a calibration trigger is armed               CAL ignored                261
+Readback frame                                         readback frames            5,833
+Every group out of entries                             groups out of entries      222
+Single-bit link error corrected in a walk              corrected events           19
+Uncorrectable link error in a walk                     uncorrectable walks,       9
                                                        truncated events
 Uncorrectable link error in a free list                free-list errors           5
 Link read discarded behind a free-list cut             reads behind a free-list   2
                                                        cut
-COUNTER_CLEAR while counters increment                 clears while counting      16
-READBACK refused with four frames queued               readbacks refused          955
-Readback frame of every readable register              all registers read back    85
-Monitor frames cycling through the counters            monitor frames             3,364
-CAL on the strobe where the calibration trigger fires  CAL on firing strobe       5
-ECR on the strobe where the calibration trigger fires  ECR on firing strobe       4
-ECR directly before and after a TRIG                   ECR next to TRIG           86
+COUNTER_CLEAR while counters increment                 clears while counting      21
+READBACK refused with four frames queued               readbacks refused          948
+Readback frame of every readable register              all registers read back    82
+Monitor frames cycling through the counters            monitor frames             3,121
+CAL on the strobe where the calibration trigger fires  CAL on firing strobe       9
+ECR on the strobe where the calibration trigger fires  ECR on firing strobe       6
+ECR directly before and after a TRIG                   ECR next to TRIG           98
 Configuration copy repaired, also on a BCR strobe      repairs on BCR             1
-PRBS mode entered and left                             PRBS exits                 243
-First block after a core reset                         first blocks after reset   113
+Served trigger open across a BCR raising LATENCY       served across a LATENCY    1
+                                                       raise
+PRBS mode entered and left                             PRBS exits                 252
+First block after a core reset                         first blocks after reset   133
 =====================================================  =========================  ===========
 
 Because the interface specification gives truncation as the only outcome of
@@ -195,7 +197,7 @@ The RTL holds three cover properties, all in ``tgr_alloc_group.sv``.
 ======================  ==========
 Cover property          Hits
 ======================  ==========
-``c_cut_wait``          86
-``c_squash``            37
-``c_read_each_cycle``   1,981,400
+``c_cut_wait``          46
+``c_squash``            33
+``c_read_each_cycle``   1,006,961
 ======================  ==========
