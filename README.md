@@ -67,7 +67,7 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
 `make formal` and `make coverage`. In a fresh clone with an empty `HOME` it
-took 1,341 s on eight cores with `TGR_BUILD_JOBS=2`, while layout runs
+took 1,546 s on eight cores with `TGR_BUILD_JOBS=2`, while layout runs
 shared the machine.
 
 `make test` and `make regress` compile the C++ of each testbench on every
