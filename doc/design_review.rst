@@ -263,5 +263,18 @@ after the units had been laid out.
        engine interleaves chains.
      - ``alloc_stream`` (one allocation a cycle per group for 2,500
        cycles); ``alloc``; ``bucket_random``; ``walk``; the list-path
-       tests and proofs; ``group_pipeline`` model; ``make -C syn
-       boundary``
+       tests and proofs; ``group_pipeline`` model; ``walk_rate``;
+       ``make -C syn boundary`` (the four chains fit, the tightest by
+       +24.8 ps)
+   * - I3
+     - With the two reads in flight of I2, ``o_pf_valid`` of
+       ``tgr_alloc`` compares the list length with a bound that depends on
+       the reads in flight and the pool room with the pool count plus those
+       reads. It leaves the routed unit up to 879 ps after the reference
+       clock, and with the 1,028 ps that ``tgr_bucket`` takes from
+       ``i_pf_valid`` to its link RAM macros, group 3 misses by 24.8 ps.
+     - Timing failure in silicon
+     - Send ``o_pf_valid`` from a flop loaded from the next pool count,
+       list length and reads in flight. Not made, because it needs a new
+       layout of ``tgr_alloc``.
+     - ``make -C syn boundary`` (fails)
