@@ -688,37 +688,52 @@ reports of the other units were not kept, so the chains into
 buffer was added.
 
 Every figure above was taken with the ports timed from the ideal edge. With
-the present constraints, ``make -C syn boundary`` reads the committed
-reports of ``tgr_alloc``, ``tgr_bucket``, ``tgr_enc``, ``tgr_lane`` and
-``tgr_csr``. Of the 29 chains that lie between these units and the ports of
-``tgr_top``, 25 fit and 4 fail. The other 60 fail on missing reports.
+the present constraints and the RTL before the link response register,
+``make -C syn boundary`` read the reports of ``tgr_alloc``, ``tgr_bucket``,
+``tgr_enc``, ``tgr_lane`` and ``tgr_csr``. Of the 29 chains between these
+units and the ports of ``tgr_top``, 25 fitted and 4 failed, all from the
+uncorrectable flag of the link read, which left ``tgr_bucket`` 1,261 ps
+after the reference clock, through the link RAM macro, the word select and
+the SECDED decoder. In ``tgr_alloc`` the flag decided the cut of the free
+list, another 885 ps to a flop, and it also reached the splice write valid
+back to ``tgr_bucket`` and the counter sums. Under the earlier constraints
+the allocator's inputs were credited with its own insertion delay of up to
+899 ps, which is why these chains passed before (design review I1).
 
-======================================================  =========  ========================
-Chain                                                   Margin     Measured by
-======================================================  =========  ========================
-bucket.o_lnk_double through alloc to bucket.i_sw_valid  -858.9 ps  ``make -C syn boundary``
-bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  ``make -C syn boundary``
-bucket.o_lnk_double to alloc                            -263.0 ps  ``make -C syn boundary``
-bucket.o_lnk_double through alloc to csr.i_flist_error  -237.8 ps  ``make -C syn boundary``
-alloc.o_pf_valid to bucket                              +67.2 ps   ``make -C syn boundary``
-alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  ``make -C syn boundary``
-bucket.o_lnk_next to alloc                              +281.4 ps  ``make -C syn boundary``
-======================================================  =========  ========================
+The link response register (see Changes to the RTL) fixes them. On the
+reports committed with this document, ``make -C syn boundary`` reads
+``tgr_ingress``, ``tgr_alloc``, ``tgr_bucket``, ``tgr_trig``, ``tgr_enc``,
+``tgr_lane`` and ``tgr_csr``. The chains through the link read and the
+tightest others are:
 
-The four failing chains start at the link read of ``tgr_bucket``, whose
-uncorrectable flag leaves the unit 1,261 ps after the reference clock,
-through the link RAM macro, the word select and the SECDED decoder. In
-``tgr_alloc`` the flag decides the cut of the free list, which takes
-another 885 ps to a flop, and it also reaches the splice write valid back
-to ``tgr_bucket`` and the counter sums. Under the earlier constraints the
-allocator's inputs were credited with its own insertion delay of up to
-899 ps, which is why these chains passed before (design review I1). The fix
-is the registered link response: ``o_lnk_next``, ``o_lnk_single`` and
-``o_lnk_double`` leave ``tgr_bucket`` from flops after the decoder, and
-``tgr_alloc`` and ``tgr_walk`` take the response a cycle later, with two
-prefetch reads in flight per group and interleaved chains in the walk so
-that each group still takes one link a cycle. It changes three units and
-was not made.
+======================================================  =========  ===========  ========================
+Chain                                                   Before     Now          Measured by
+======================================================  =========  ===========  ========================
+alloc.o_pf_valid to bucket                              +67.2 ps   -25.0 ps     ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  +24.8 ps     ``make -C syn boundary``
+alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  +126.8 ps    ``make -C syn boundary``
+bucket.o_lnk_double through alloc to bucket.i_sw_valid  -858.9 ps  +135.9 ps    ``make -C syn boundary``
+ingress.o_stream_item to alloc                          --         +136.9 ps    ``make -C syn boundary``
+bucket.o_lnk_double to alloc                            -263.0 ps  +456.0 ps    ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_flist_error  -237.8 ps  +654.6 ps    ``make -C syn boundary``
+bucket.o_lnk_next to alloc                              +281.4 ps  +1,145.4 ps  ``make -C syn boundary``
+======================================================  =========  ===========  ========================
+
+The uncorrectable flag now leaves ``tgr_bucket`` 283 ps after the reference
+clock. One chain fails. The prefetch request ``o_pf_valid`` of ``tgr_alloc``
+now compares the list length with a bound that depends on the reads in
+flight and the pool room with the pool count plus those reads, and it
+leaves the unit up to 879 ps after the reference clock, against 731 ps
+before. ``tgr_bucket`` takes up to 1,028 ps from ``i_pf_valid`` through the
+grant to the read enable and address of its link RAM macros. Both worst
+figures belong to group 3 (``o_pf_valid[0]`` in the netlist of
+``tgr_alloc``, which numbers the unpacked group array from the top, and
+``i_pf_valid[3]`` in that of ``tgr_bucket``), so the connection fails by
+24.8 ps, and the other groups fit by 318 ps or more. The check pairs these
+two buses as a whole because ``tgr_top`` joins them through an assignment
+per group. The fix is to send ``o_pf_valid`` from a flop, loaded from the
+next pool count, list length and reads in flight, which needs a new layout
+of ``tgr_alloc``. It was not made.
 
 Results
 -------
@@ -821,7 +836,7 @@ Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC 
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
 tgr_ingress  23,679  0       7,710 um2    0                  +12.2 ps   +33.7 ps  +658.2 ps    +15.0 ps  334           197.0 ps              24.2 ps   passed
 tgr_alloc    54,637  64      117,118 um2  0                  +28.9 ps   +47.4 ps  +427.4 ps    +4.1 ps   2,744         530.3 ps              151.7 ps  passed
-tgr_bucket   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_bucket   46,256  60      49,329 um2   0                  +112.6 ps  +60.1 ps  +630.3 ps    +11.0 ps  1,125         422.9 ps              97.6 ps   passed
 tgr_expire   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
 tgr_trig     27,781  0       9,354 um2    0                  +400.0 ps  +46.9 ps  +975.4 ps    +15.8 ps  81            217.4 ps              21.4 ps   passed
 tgr_walk     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
@@ -835,6 +850,28 @@ Every unit that passed has a positive setup and hold slack at both corners
 and no router violation. The reference latency is the clock arrival at the
 reference flop of the unit at WC, which the top-level tree must match
 across units within 50 ps (see Constraints).
+
+``tgr_alloc``, ``tgr_bucket`` and ``tgr_walk`` were laid out from the RTL with
+the link response register. In ``tgr_bucket`` the worst setup path at WC
+(+112.6 ps) runs from the page register of a link RAM through the word
+select, the SECDED decoder and the follow address to a macro address pin,
+the loop that the follow keeps inside the unit. In ``tgr_alloc`` it runs
+from ``i_lnk_double`` through the cut to ``o_sw_valid`` (+28.9 ps), and the
+worst hold path at BC (+4.1 ps) from a write data register to a hit-buffer
+macro. The worst setup path of ``tgr_ingress`` (+12.2 ps at WC) runs from
+``i_free_count`` to a steer register, the choice of the group with the most
+free entries.
+
+Runs before the link response register
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With the hold margin and the RTL before the link response register,
+``tgr_alloc`` closed with +103.3 ps and +446.1 ps of setup slack and
++36.5 ps and +19.9 ps of hold slack at WC and BC, 2,423 hold buffers and a
+reference latency of 496.1 ps. ``tgr_bucket`` closed with +197.1 ps and
++622.2 ps, +27.7 ps and +9.1 ps, 1,114 hold buffers and 416.3 ps. Both had
+0 router violations. Their reports failed the four link read chains listed
+under Figures and no longer match the RTL.
 
 Runs before the hold margin
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -880,14 +917,7 @@ after routing, from ``i_rd_entry`` to a read entry register.
 Units not laid out under the present constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``tgr_ingress``, ``tgr_trig``, ``tgr_walk``, ``tgr_evb`` and ``tgr_expire``
-have not been laid out with the port budgets measured from the reference
-flop or with the hold margin, so they have no committed port report. Their
-last routed runs timed every port from the ideal edge, which credited their
-inputs with the whole insertion delay of their own tree, so those figures
-no longer count. All five closed then with 0 router violations, with setup
-slack from +159.5 ps (``tgr_ingress``) to +610.1 ps (``tgr_expire``) at WC
-and hold slack from +2.0 ps to +49.8 ps at BC.
+UNITS_NOT_LAID_OUT
 
 Earlier runs of the macro units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
