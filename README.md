@@ -162,5 +162,5 @@ The synthesis figures are taken before placement, without wire loads, and
 | `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | In the last `.ci/run`, at a load average of 9 to 10 with a layout run beside it, the slowest tasks of `make formal` took 152 s of 540 s (`header_order`) and 109 s of 480 s (`conservation`). At 16 to 18, before the trigger-path change and before the link response register, `conservation` took 326 s of its 480 s, so the list path is the part of the run closest to a time-out. A time-out counts as a failure. |
 | Trailer bound with a full walk message queue is checked in simulation only | The 16-cycle bound holds only for events whose rows never waited for the walk message queue. With the queue full, the trigger-path twins of `make formal` measure up to 37 cycles from header to trailer. The bound derived for that case, 80 cycles, is asserted in the trailer task of `make formal-deep` too, but it cannot fail within the proof depth of 44 cycles, so only the twins check it. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
-| The link RAM rule for a read and a write of one word in one cycle is not tested in the unit bench | `bucket_random` never writes a word in the cycle of its read or the cycle after. The list-path and top-level tests do not fail on such a case, but none counts it. |
+| The link RAM rule for a read and a write of one word in one cycle is not tested in the unit bench | `bucket_random` never writes a word in the cycle of its read or the cycle after, and no other test counts the case. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
