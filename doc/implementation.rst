@@ -840,7 +840,7 @@ tgr_bucket   46,256  60      49,329 um2   0                  +112.6 ps  +60.1 ps
 tgr_expire   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
 tgr_trig     27,781  0       9,354 um2    0                  +400.0 ps  +46.9 ps  +975.4 ps    +15.8 ps  81            217.4 ps              21.4 ps   passed
 tgr_walk     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
-tgr_evb      --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_evb      23,261  0       8,142 um2    0                  +560.0 ps  +53.8 ps  +707.7 ps    +17.8 ps  183           202.7 ps              16.8 ps   passed
 tgr_enc      6,303   0       1,968 um2    0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps   passed
 tgr_lane     1,765   0       517 um2      0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps    passed
 tgr_csr      5,679   0       1,785 um2    0                  +451.3 ps  +40.9 ps  +652.0 ps    +13.4 ps  77            152.3 ps              14.1 ps   passed
@@ -851,8 +851,8 @@ and no router violation. The reference latency is the clock arrival at the
 reference flop of the unit at WC, which the top-level tree must match
 across units within 50 ps (see Constraints).
 
-``tgr_alloc``, ``tgr_bucket`` and ``tgr_walk`` were laid out from the RTL with
-the link response register. In ``tgr_bucket`` the worst setup path at WC
+``tgr_alloc`` and ``tgr_bucket`` were laid out from the RTL with the link
+response register. In ``tgr_bucket`` the worst setup path at WC
 (+112.6 ps) runs from the page register of a link RAM through the word
 select, the SECDED decoder and the follow address to a macro address pin,
 the loop that the follow keeps inside the unit. In ``tgr_alloc`` it runs
@@ -917,7 +917,14 @@ after routing, from ``i_rd_entry`` to a read entry register.
 Units not laid out under the present constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-UNITS_NOT_LAID_OUT
+``tgr_expire`` and ``tgr_walk`` have not been laid out with the port budgets measured from the reference
+flop or with the hold margin, so they have no committed port report. The last routed
+runs timed every port from the ideal edge, which credited the inputs with
+the whole insertion delay of the unit's own tree, so those figures no longer
+count. They closed then with 0 router violations. The layout of ``tgr_walk``
+with the link response register was started but had not finished when
+these figures were taken. The layout of ``tgr_expire`` was started last, after the other
+units, and had not finished when these figures were taken.
 
 Earlier runs of the macro units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1000,12 +1007,11 @@ placeholder check.
 Not run
 ~~~~~~~
 
-``tgr_ingress``, ``tgr_trig``, ``tgr_walk``, ``tgr_evb`` and ``tgr_expire``
-have not been laid out under the present constraints, as described under
-Layout of units. The requirement that every unit closes at both corners is
-therefore not yet shown, and ``make -C syn boundary`` fails on the missing
-port reports and on the four link read chains listed under Figures. ``tgr_top`` has not been laid out as a whole, so
-the balance of the reference flops within 50 ps, hold across unit
-boundaries and the 150 ps wire allowance are not checked. Only the smoke
-test has been run on the synthesized netlist, without delays and before
-placement.
+``tgr_expire`` and ``tgr_walk`` have not been laid out under the present constraints, as
+described under Layout of units. The requirement that every unit closes at
+both corners is therefore not yet shown, and ``make -C syn boundary`` fails
+on the missing port reports and on the prefetch request chain listed under
+Figures. ``tgr_top`` has not been laid out as a whole, so the balance of the
+reference flops within 50 ps, hold across unit boundaries and the 150 ps
+wire allowance are not checked. Only the smoke test has been run on the
+synthesized netlist, without delays and before placement.
