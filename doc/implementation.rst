@@ -323,13 +323,15 @@ The check
 
 ``syn/boundary.py`` reads the chains from ``syn/boundary.tsv`` and the port
 reports of every unit they name, and takes the worst bit of each port. A
-chain that goes straight from an output to an input on one whole net of
-``tgr_top``, with no unit and no gate between, is paired bit by bit
-instead, because each bit of the net joins exactly one bit of each port,
-and the printed line names the worst bit. The bus-wide pairing failed
-``ingress.o_stream_item`` to ``alloc.i_stream_item`` by 131.1 ps, which
-adds the record bits that leave ``tgr_ingress`` last to the close flag that
-``tgr_alloc`` takes longest on. From the slacks it computes the arrival at the driver's output (2,083 - 625 -
+connection from an output to an input, or to the entry of the first path
+through a unit, on one whole net of ``tgr_top`` with no gate between, is
+paired bit by bit instead, because each bit of the net joins exactly one
+bit of each port, and the printed line names the worst bit. The bus-wide
+pairing failed ``ingress.o_stream_item`` to ``alloc.i_stream_item`` by
+131.1 ps and the same connection through ``alloc.o_rd_grant`` to
+``tgr_walk`` by 205.8 ps, because it added the record bits that leave
+``tgr_ingress`` last to the close flag, the only bit that ``tgr_alloc``
+takes to its grant and the one it takes longest on. From the slacks it computes the arrival at the driver's output (2,083 - 625 -
 slack), the delay through each unit on the way (2,083 - 1,250 - slack) and
 the path from the load's input to its flop (2,083 - 625 - slack). Each of
 these is measured from the clock at the reference flop of its unit, and a

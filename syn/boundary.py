@@ -43,7 +43,7 @@ def keep_worst(table, key, slack):
 def keep_bit(table, name, slack):
     match = re.match(r"(.*)\[(\d+)\]$", name)
     if match:
-        table.setdefault(match.group(1), {})[int(match.group(2))] = slack
+        keep_worst(table.setdefault(match.group(1), {}), int(match.group(2)), slack)
 
 
 def top_nets():
@@ -112,7 +112,7 @@ def read_report(path):
     if not os.path.isfile(path):
         raise ReportError(f"{path} is missing")
     outputs, inputs, through = {}, {}, {}
-    out_bits, in_bits = {}, {}
+    out_bits, in_bits, thru_bits = {}, {}, {}
     period = None
     stamp = None
     latency = []
@@ -142,6 +142,7 @@ def read_report(path):
             elif len(fields) == 4 and fields[0] == "thru":
                 key = (bus(fields[1]), bus(fields[2]))
                 keep_worst(through, key, to_slack(fields[3], where))
+                keep_bit(thru_bits.setdefault(key, {}), fields[1], to_slack(fields[3], where))
             else:
                 raise ReportError(f"{where}: unparsed line '{line.rstrip()}'")
     if not ended:
@@ -149,7 +150,7 @@ def read_report(path):
     if period is None or abs(period - PERIOD) > 0.05:
         raise ReportError(f"{path}: period {period} differs from {PERIOD}")
     return {"out": outputs, "in": inputs, "thru": through, "stamp": stamp, "latency": latency,
-            "out_bits": out_bits, "in_bits": in_bits}
+            "out_bits": out_bits, "in_bits": in_bits, "thru_bits": thru_bits}
 
 
 def check_stamp(unit, report, path):
@@ -228,6 +229,36 @@ def bit_pair(row, reports, nets):
     return worst
 
 
+def first_pair(row, reports, nets):
+    """Return the worst bit from a driver through the first unit of a chain.
+
+    The pairing is the one of bit_pair, applied to the driver and the source
+    port of the first path through a unit, as (start, delay, bit), or None."""
+    driver, source = split(row["driver"])
+    if not row["through"] or driver == "top":
+        return None
+    unit, ports = split(row["through"][0])
+    entry, _, exit_port = ports.partition(":")
+    net = nets.get((driver, source))
+    if not net or not re.fullmatch(r"\w+", net) or nets.get((unit, entry)) != net:
+        return None
+    if driver not in reports or unit not in reports:
+        return None
+    outs = reports[driver]["out_bits"].get(source)
+    paths = reports[unit]["thru_bits"].get((entry, exit_port), {}).get(entry)
+    if not outs or not paths or not set(paths) <= set(outs):
+        return None
+    if any(outs[bit] is None or paths[bit] is None for bit in paths):
+        return None
+    worst = None
+    for bit in sorted(paths):
+        start = PERIOD - IO_DELAY - outs[bit]
+        delay = PERIOD - 2 * IO_DELAY - paths[bit]
+        if worst is None or start + delay > worst[0] + worst[1]:
+            worst = (start, delay, bit)
+    return worst
+
+
 def check_row(row, reports, nets):
     """Return the margin of one chain and the parts that make it up."""
     paired = bit_pair(row, reports, nets)
@@ -236,12 +267,17 @@ def check_row(row, reports, nets):
         total = start + end + WIRE + SKEW
         return PERIOD - total, [start, end], WIRE, bit
     unit, port = split(row["driver"])
-    if unit == "top":
-        start = IO_DELAY
+    hops = row["through"]
+    first = first_pair(row, reports, nets)
+    if first:
+        start, delay, bit = first
+        parts = [start, delay]
+        hops = hops[1:]
+    elif unit == "top":
+        parts = [IO_DELAY]
     else:
-        start = PERIOD - IO_DELAY - figure(reports, unit, "out", port, f"output {port}")
-    parts = [start]
-    for hop in row["through"]:
+        parts = [PERIOD - IO_DELAY - figure(reports, unit, "out", port, f"output {port}")]
+    for hop in hops:
         unit, ports = split(hop)
         source, _, sink = ports.partition(":")
         slack = figure(reports, unit, "thru", (source, sink), f"path {source} to {sink}")
@@ -250,7 +286,7 @@ def check_row(row, reports, nets):
     parts.append(PERIOD - IO_DELAY - figure(reports, unit, "in", port, f"input {port}"))
     wire = WIRE * (len(row["through"]) + 1)
     total = sum(parts) + wire + row["top"] + SKEW
-    return PERIOD - total, parts, wire, None
+    return PERIOD - total, parts, wire, first[2] if first else None
 
 
 def main():
