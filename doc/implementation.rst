@@ -703,16 +703,16 @@ the allocator's inputs were credited with its own insertion delay of up to
 899 ps, which is why these chains passed before (design review I1).
 
 The link response register (see Changes to the RTL) fixes them. On the
-reports committed with this document, ``make -C syn boundary`` reads
-``tgr_ingress``, ``tgr_alloc``, ``tgr_bucket``, ``tgr_trig``, ``tgr_enc``,
-``tgr_lane`` and ``tgr_csr``. The chains through the link read and the
-tightest others are:
+reports committed with this document, ``make -C syn boundary`` reads the
+reports of every unit but ``tgr_expire``. The chains through the link read
+and the tightest others are:
 
 ======================================================  =========  ===========  ========================
 Chain                                                   Before     Now          Measured by
 ======================================================  =========  ===========  ========================
 alloc.o_pf_valid to bucket                              +67.2 ps   -25.0 ps     ``make -C syn boundary``
 bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  +24.8 ps     ``make -C syn boundary``
+ingress.o_stream_item through alloc to walk.i_rd_grant  --         +62.2 ps     ``make -C syn boundary``
 alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  +126.8 ps    ``make -C syn boundary``
 bucket.o_lnk_double through alloc to bucket.i_sw_valid  -858.9 ps  +135.9 ps    ``make -C syn boundary``
 ingress.o_stream_item to alloc                          --         +136.9 ps    ``make -C syn boundary``
@@ -841,7 +841,7 @@ tgr_alloc    54,637  64      117,118 um2  0                  +28.9 ps   +47.4 ps
 tgr_bucket   46,256  60      49,329 um2   0                  +112.6 ps  +60.1 ps  +630.3 ps    +11.0 ps  1,125         422.9 ps              97.6 ps   passed
 tgr_expire   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
 tgr_trig     27,781  0       9,354 um2    0                  +400.0 ps  +46.9 ps  +975.4 ps    +15.8 ps  81            217.4 ps              21.4 ps   passed
-tgr_walk     --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_walk     37,644  0       12,507 um2   0                  +543.5 ps  +28.8 ps  +741.6 ps    +14.5 ps  302           228.1 ps              23.2 ps   passed
 tgr_evb      23,261  0       8,142 um2    0                  +560.0 ps  +53.8 ps  +707.7 ps    +17.8 ps  183           202.7 ps              16.8 ps   passed
 tgr_enc      6,303   0       1,968 um2    0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps   passed
 tgr_lane     1,765   0       517 um2      0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps    passed
@@ -853,8 +853,8 @@ and no router violation. The reference latency is the clock arrival at the
 reference flop of the unit at WC, which the top-level tree must match
 across units within 50 ps (see Constraints).
 
-``tgr_alloc`` and ``tgr_bucket`` were laid out from the RTL with the link
-response register. In ``tgr_bucket`` the worst setup path at WC
+``tgr_alloc``, ``tgr_bucket`` and ``tgr_walk`` were laid out from the RTL with
+the link response register. In ``tgr_bucket`` the worst setup path at WC
 (+112.6 ps) runs from the page register of a link RAM through the word
 select, the SECDED decoder and the follow address to a macro address pin,
 the loop that the follow keeps inside the unit. In ``tgr_alloc`` it runs
@@ -919,13 +919,11 @@ after routing, from ``i_rd_entry`` to a read entry register.
 Units not laid out under the present constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``tgr_expire`` and ``tgr_walk`` have not been laid out with the port budgets measured from the reference
-flop or with the hold margin, so they have no committed port report. The last routed
+``tgr_expire`` has not been laid out with the port budgets measured from the reference
+flop or with the hold margin, so it has no committed port report. The last routed
 runs timed every port from the ideal edge, which credited the inputs with
 the whole insertion delay of the unit's own tree, so those figures no longer
-count. They closed then with 0 router violations. The layout of ``tgr_walk``
-with the link response register was started but had not finished when
-these figures were taken. The layout of ``tgr_expire`` was started last, after the other
+count. It closed then with 0 router violations. The layout of ``tgr_expire`` was started last, after the other
 units, and had not finished when these figures were taken.
 
 Earlier runs of the macro units
@@ -1009,7 +1007,7 @@ placeholder check.
 Not run
 ~~~~~~~
 
-``tgr_expire`` and ``tgr_walk`` have not been laid out under the present constraints, as
+``tgr_expire`` has not been laid out under the present constraints, as
 described under Layout of units. The requirement that every unit closes at
 both corners is therefore not yet shown, and ``make -C syn boundary`` fails
 on the missing port reports and on the prefetch request chain listed under
