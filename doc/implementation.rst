@@ -704,13 +704,14 @@ the allocator's inputs were credited with its own insertion delay of up to
 
 The link response register (see Changes to the RTL) fixes them. On the
 reports committed with this document, ``make -C syn boundary`` reads the
-reports of every unit but ``tgr_expire``. The chains through the link read
-and the tightest others are:
+reports of all ten units. The chains through the link read and the
+tightest others are:
 
 ======================================================  =========  ===========  ========================
 Chain                                                   Before     Now          Measured by
 ======================================================  =========  ===========  ========================
 alloc.o_pf_valid to bucket                              +67.2 ps   -25.0 ps     ``make -C syn boundary``
+expire.o_spl_list to alloc                              --         -13.7 ps     ``make -C syn boundary``
 bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  +24.8 ps     ``make -C syn boundary``
 ingress.o_stream_item through alloc to walk.i_rd_grant  --         +62.2 ps     ``make -C syn boundary``
 alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  +126.8 ps    ``make -C syn boundary``
@@ -736,6 +737,16 @@ two buses as a whole because ``tgr_top`` joins them through an assignment
 per group. The fix is to send ``o_pf_valid`` from a flop, loaded from the
 next pool count, list length and reads in flight, which needs a new layout
 of ``tgr_alloc``. It was not made.
+
+The second failing chain is an artifact of the bus-wide pairing. ``tgr_top``
+joins the packed group array ``o_spl_list`` of ``tgr_expire`` to the unpacked
+``i_spl_list`` of ``tgr_alloc`` through an assignment per group, and the
+netlist of ``tgr_alloc`` numbers the unpacked groups from the top, so the
+check cannot pair the bits and adds the worst of each side, which belong to
+different groups. Summed by hand from the two committed reports, group by
+group and bit by bit, the worst bit fits by 35.4 ps (group 3, count bit 0).
+The check still fails on this chain, because a sum made by hand is not the
+check.
 
 Results
 -------
@@ -833,20 +844,20 @@ hold skew that OpenSTA reports, come from ``make -C syn pnr-sta``, which
 ``make pnr`` calls on each unit, with the extracted parasitics and a
 propagated clock.
 
-===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
+===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
-===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
+===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 tgr_ingress  23,679  0       7,710 um2    0                  +12.2 ps   +33.7 ps  +658.2 ps    +15.0 ps  334           197.0 ps              24.2 ps   passed
 tgr_alloc    54,637  64      117,118 um2  0                  +28.9 ps   +47.4 ps  +427.4 ps    +4.1 ps   2,744         530.3 ps              151.7 ps  passed
 tgr_bucket   46,256  60      49,329 um2   0                  +112.6 ps  +60.1 ps  +630.3 ps    +11.0 ps  1,125         422.9 ps              97.6 ps   passed
-tgr_expire   --      --      --           --                 --         --        --           --        --            --                    --        not laid out
+tgr_expire   20,779  4       9,012 um2    0                  +632.9 ps  +44.3 ps  +751.4 ps    +17.8 ps  195           232.8 ps              28.1 ps   passed
 tgr_trig     27,781  0       9,354 um2    0                  +400.0 ps  +46.9 ps  +975.4 ps    +15.8 ps  81            217.4 ps              21.4 ps   passed
 tgr_walk     37,644  0       12,507 um2   0                  +543.5 ps  +28.8 ps  +741.6 ps    +14.5 ps  302           228.1 ps              23.2 ps   passed
 tgr_evb      23,261  0       8,142 um2    0                  +560.0 ps  +53.8 ps  +707.7 ps    +17.8 ps  183           202.7 ps              16.8 ps   passed
 tgr_enc      6,303   0       1,968 um2    0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps   passed
 tgr_lane     1,765   0       517 um2      0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps    passed
 tgr_csr      5,679   0       1,785 um2    0                  +451.3 ps  +40.9 ps  +652.0 ps    +13.4 ps  77            152.3 ps              14.1 ps   passed
-===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ============
+===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 
 Every unit that passed has a positive setup and hold slack at both corners
 and no router violation. The reference latency is the clock arrival at the
@@ -915,16 +926,6 @@ bank conflict check to ``o_rd_grant``.
 clock-tree synthesis and 79 more after global routing. Its worst setup slack
 after global routing was +11.1 ps at WC on the same path, and +103.3 ps
 after routing, from ``i_rd_entry`` to a read entry register.
-
-Units not laid out under the present constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-``tgr_expire`` has not been laid out with the port budgets measured from the reference
-flop or with the hold margin, so it has no committed port report. The last routed
-runs timed every port from the ideal edge, which credited the inputs with
-the whole insertion delay of the unit's own tree, so those figures no longer
-count. It closed then with 0 router violations. The layout of ``tgr_expire`` was started last, after the other
-units, and had not finished when these figures were taken.
 
 Earlier runs of the macro units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1007,11 +1008,8 @@ placeholder check.
 Not run
 ~~~~~~~
 
-``tgr_expire`` has not been laid out under the present constraints, as
-described under Layout of units. The requirement that every unit closes at
-both corners is therefore not yet shown, and ``make -C syn boundary`` fails
-on the missing port reports and on the prefetch request chain listed under
-Figures. ``tgr_top`` has not been laid out as a whole, so the balance of the
+``make -C syn boundary`` fails on the prefetch request chain and the splice
+list chain listed under Figures. ``tgr_top`` has not been laid out as a whole, so the balance of the
 reference flops within 50 ps, hold across unit boundaries and the 150 ps
 wire allowance are not checked. Only the smoke test has been run on the
 synthesized netlist, without delays and before placement.

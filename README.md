@@ -108,8 +108,11 @@ flops within 50 ps (see Constraints in
 [doc/implementation.rst](doc/implementation.rst)). The link response of
 `tgr_bucket` now leaves the unit from flops, which fixed the four link read
 chains that failed `make -C syn boundary` by up to 858.9 ps. With the shipped
-flow, 9 of the ten units close with `make pnr`: `tgr_ingress`, `tgr_alloc`, `tgr_bucket`, `tgr_trig`, `tgr_walk`, `tgr_evb`, `tgr_enc`, `tgr_lane` and `tgr_csr`. `tgr_expire` is not laid out under these constraints. `make -C syn boundary` fails, because the prefetch request from
-`tgr_alloc` to `tgr_bucket` misses by 24.8 ps in group 3 (see known issues) and a report is missing.
+flow, all ten units close with `make pnr`.
+`make -C syn boundary` fails on two chains (see known issues): the prefetch
+request from `tgr_alloc` to `tgr_bucket` misses by 24.8 ps in group 3, and the
+check takes the splice list from `tgr_expire` to `tgr_alloc` bus-wide and fails
+it by 13.7 ps, although each group fits by 35.4 ps or more when summed by hand.
 
 ## Measured results
 
@@ -127,7 +130,7 @@ flow, 9 of the ten units close with `make pnr`: `tgr_ingress`, `tgr_alloc`, `tgr
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+509.1 ps after gate sizing), 172,997 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+28.9 ps, +4.1 ps, 2,744, 151.7 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). `tgr_expire` has not been laid out under these constraints | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+28.9 ps, +4.1 ps, 2,744, 151.7 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 pass on the RTL and testbench as committed. Seeds 401 to 500 passed before the link response register and were not run again | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
@@ -151,8 +154,9 @@ The synthesis figures are taken before placement, without wire loads, and
 
 | Issue | Reason |
 |---|---|
-| A unit not laid out under the present constraints | `tgr_expire` was last laid out with its ports timed from the ideal edge and before the hold margin. Those runs closed, but their figures no longer count, and there is no committed port report. `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
+| `tgr_top` not laid out | Every unit closes alone, but `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | Prefetch request chain misses by 24.8 ps | With two prefetch reads in flight, `o_pf_valid` of `tgr_alloc` compares the list length with a bound that depends on the reads in flight and leaves the routed unit up to 879 ps after the reference clock. With the 1,028 ps that `tgr_bucket` takes from `i_pf_valid` to its link RAM macros, group 3 misses by 24.8 ps, and `make -C syn boundary` fails the bus by 25.0 ps. The fix, `o_pf_valid` from a flop, needs a new layout of `tgr_alloc` and is not made. |
+| The boundary check fails the splice list from `tgr_expire` to `tgr_alloc` | `make -C syn boundary` adds the worst bit of `o_spl_list` to the worst bit of `i_spl_list` and fails the chain by 13.7 ps. `tgr_top` joins the packed group array of `tgr_expire` to the unpacked one of `tgr_alloc`, whose netlist numbers the groups from the top, so the check cannot pair the bits. Summed group by group and bit by bit from the two committed reports, by hand, the worst bit fits by 35.4 ps (group 3, count bit 0). |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
