@@ -337,6 +337,15 @@ too little of the cycle for the output budget.
 The prefetch request (``o_pf_valid``, ``o_pf_entry``, ``o_pf_follow``) and
 ``o_pf_expect`` are decoded from flops of the unit. ``i_lnk_next`` only loads
 the head register, so no output depends on it in the cycle it arrives.
+``o_pf_valid`` is a flop of its own. Its next value is the request rule above
+applied to the state of the next cycle: the list length after this cycle's
+pop, splice or cut, the reads in flight after this cycle's grant and squash,
+the pool count after this cycle's take and add, and the next cut wait. The
+list lengths are clipped at four (five before a pop), which is all the
+compare needs. The grant and the walk's bank check arrive late in the cycle,
+so the outcome for each of their values is decided first and they only
+select it. The flop holds exactly the value the rule gives for the present
+state in every cycle, so the request rate is unchanged.
 ``i_lnk_double`` decides the cut in that cycle and reaches ``o_sw_valid``,
 ``o_spl_ready``, ``o_leak`` and ``o_flist_error``.
 

@@ -9,7 +9,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD = os.path.join(ROOT, "build", "test")
+BUILD = os.environ.get("TGR_TEST_BUILD", os.path.join(ROOT, "build", "test"))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique",
@@ -190,7 +190,7 @@ def main():
                 if not test["known"]:
                     failed += 1
                 say(f"FAILED {test['name']}{tag}: {reason} ({seconds:.0f} s), "
-                    f"log build/test/logs/{test['name']}.log")
+                    f"log {os.path.relpath(BUILD, ROOT)}/logs/{test['name']}.log")
 
     summary = f"{passed} passed, {failed} failed"
     if known:

@@ -80,6 +80,21 @@ module tgr_alloc_group
   logic pool_add;
   logic [POOL_W-1:0] add_slot;
   logic read_room;
+  logic pf_valid_r;
+  logic pf_valid_nxt;
+  logic pool_dec;
+  logic [POOL_COUNT_W:0] room_base;
+  logic [2:0] list_sat;
+  logic [2:0] take_sat;
+  logic [2:0] load_sat;
+  logic [3:0] stay_sat;
+  logic [2:0] next_sat;
+  logic [1:0] next_reads;
+  logic room_same;
+  logic room_less;
+  logic room_more;
+  logic count_now;
+  logic count_more;
 
   // Splice
   logic sw_pending_r;
@@ -180,14 +195,55 @@ module tgr_alloc_group
   assign read_count = POOL_COUNT_W'(read_first_r) + POOL_COUNT_W'(read_second_r);
   assign read_room = (pool_count + read_count) < POOL_FULL;
   assign read_need = TWO_ENTRIES + COUNT_W'(read_count);
-  assign o_pf_valid = read_room && !cut_wait_r && (count_r >= read_need);
+  assign o_pf_valid = pf_valid_r;
   assign o_pf_entry = head_r;
   assign o_pf_follow = read_first_r || read_second_r;
   assign o_pf_expect = read_second_r;
 
   // Squash reads behind a bad pointer
-  assign read_first_nxt = o_pf_valid && i_pf_grant && !resp_bad;
+  assign read_first_nxt = pf_valid_r && i_pf_grant && !resp_bad;
   assign read_second_nxt = read_first_r && !resp_bad;
+
+  // Decide next prefetch request
+  // The request leaves from a flop, so it is decided a cycle ahead from the
+  // next list length, reads in flight, pool room and cut wait. The list
+  // lengths are clipped at four and five, which is all the compare needs.
+  // The pool take (walk bank check) and the grant arrive late, so every
+  // outcome of the two is decided first and they only select one.
+  assign pool_dec = alloc && use_pool;
+  assign room_base = (POOL_COUNT_W + 1)'(pool_count) + (POOL_COUNT_W + 1)'(pool_add) +
+      (POOL_COUNT_W + 1)'(read_second_nxt);
+  assign list_sat = (count_r > COUNT_W'(5)) ? 3'd5 : count_r[2:0];
+  assign take_sat = (take_count > COUNT_W'(5)) ? 3'd5 : take_count[2:0];
+  assign load_sat = (load_count > COUNT_W'(4)) ? 3'd4 : load_count[2:0];
+  assign stay_sat = {1'b0, list_sat} + {1'b0, take_sat};
+
+  always_comb begin
+    if (drained) begin
+      next_sat = load_sat;
+    end else if (resp_good) begin
+      next_sat = (stay_sat > 4'd5) ? 3'd4 : 3'(stay_sat - 4'd1);
+    end else begin
+      next_sat = (stay_sat > 4'd4) ? 3'd4 : stay_sat[2:0];
+    end
+  end
+
+  assign next_reads = {1'b0, read_second_nxt};
+  assign count_now = next_sat >= 3'd2 + 3'(next_reads);
+  assign count_more = next_sat >= 3'd3 + 3'(next_reads);
+  assign room_same = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH);
+  assign room_less = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH + 1);
+  assign room_more = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH - 1);
+
+  always_comb begin
+    if (cut_wait_nxt) begin
+      pf_valid_nxt = 1'b0;
+    end else if (read_first_nxt) begin
+      pf_valid_nxt = count_more && (pool_dec ? room_same : room_more);
+    end else begin
+      pf_valid_nxt = count_now && (pool_dec ? room_less : room_same);
+    end
+  end
 
   // Handle splice request
   assign o_spl_ready = drained || i_sw_ready;
@@ -314,6 +370,7 @@ module tgr_alloc_group
       read_first_r  <= 1'b0;
       read_second_r <= 1'b0;
       cut_wait_r    <= 1'b0;
+      pf_valid_r    <= 1'b0;
       sw_pending_r  <= 1'b0;
       op_valid_r    <= 1'b0;
       free_count_r  <= ALL_ENTRIES;
@@ -325,6 +382,7 @@ module tgr_alloc_group
       read_first_r  <= read_first_nxt;
       read_second_r <= read_second_nxt;
       cut_wait_r    <= cut_wait_nxt;
+      pf_valid_r    <= pf_valid_nxt;
       sw_pending_r  <= o_sw_valid && !i_sw_ready;
       op_valid_r    <= i_stream_valid && (i_stream_item.is_close || alloc);
       free_count_r  <= free_count_nxt;
@@ -619,6 +677,11 @@ module tgr_alloc_group
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_grant |-> i_rd_valid)
   else $error("tgr_alloc_group: read granted without a request");
+
+  a_pf_valid_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pf_valid_r == (read_room && !cut_wait_r && (count_r >= read_need)))
+  else $error("tgr_alloc_group: registered prefetch request disagrees with the list state");
 
   c_cut_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_wait_r);
