@@ -65,7 +65,10 @@ The list protocol was model-checked before the list units were written
   leaves them out of the error counts.
 * The link write is registered before the RAM. A read of the word in the
   cycle the write lands is answered from the write register, so a write
-  taken in cycle ``N`` is seen by every read from cycle ``N + 1`` on.
+  taken in cycle ``N`` is seen by every read from cycle ``N + 1`` on. A
+  splice write is taken in a cycle where ``o_sw_ready`` is high. The link
+  write of an append to a non-empty sublist is taken in the cycle after its
+  operation arrives on ``i_op_valid``.
 
 Channels
 --------
@@ -156,19 +159,21 @@ Link read (tgr_alloc prefetch and tgr_walk to tgr_bucket, per group)
 
    With ``i_pf_follow`` set, the prefetch reads the entry named by the
    response to the latest prefetch read instead of ``i_pf_entry``. That read
-   was granted in the previous cycle or, when the walk was granted then, in
-   the cycle before. The bucket takes the pointer of a read of the previous
-   cycle from its decoder, a cycle before it reaches ``o_lnk_next``, so the
-   loop from the link RAM back to its address stays inside the bucket, and
-   the pointer of a read two cycles back from its response register. A
-   follow is granted as any prefetch read, but the bucket does not perform
-   it when the response it follows is uncorrectable or was itself not
-   performed.
+   was granted either in the previous cycle or two cycles back. In the
+   second case no prefetch read was granted in the cycle between, because
+   the walk was granted then or the port was idle. The bucket takes the
+   pointer of a read of the previous cycle from its decoder, a cycle before
+   it reaches ``o_lnk_next``, so the loop from the link RAM back to its
+   address stays inside the bucket. It takes the pointer of a read two
+   cycles back from its response register, whether the cycle between went
+   to the walk or to no requester. A follow is granted as any prefetch
+   read, but the bucket does not perform it when the response it follows
+   is uncorrectable or was itself not performed.
    The allocator squashes exactly these reads. ``i_pf_expect`` is high in
    the cycle of a response that answers a prefetch read the allocator still
    waits for, and only such prefetch responses and every walk response
-   enter the error counts. A read and a write of the same word in one
-   cycle return the old word.
+   enter the error counts. A read granted in the cycle in which a write of
+   the same word is taken returns the old word.
 
 Splice link write (tgr_alloc to tgr_bucket, per group)
    ``o_sw_valid``, ``o_sw_entry`` (the free-list tail), ``o_sw_next`` (the
