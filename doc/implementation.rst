@@ -322,26 +322,60 @@ The check
 ~~~~~~~~~
 
 ``syn/boundary.py`` reads the chains from ``syn/boundary.tsv`` and the port
-reports of every unit they name, and takes the worst bit of each port. A
-connection from an output to an input, or to the entry of the first path
-through a unit, on one whole net of ``tgr_top`` with no gate between, is
-paired bit by bit instead, because each bit of the net joins exactly one
-bit of each port, and the printed line names the worst bit. The bus-wide
-pairing failed ``ingress.o_stream_item`` to ``alloc.i_stream_item`` by
-131.1 ps and the same connection through ``alloc.o_rd_grant`` to
-``tgr_walk`` by 205.8 ps, because it added the record bits that leave
-``tgr_ingress`` last to the close flag, the only bit that ``tgr_alloc``
-takes to its grant and the one it takes longest on. From the slacks it computes the arrival at the driver's output (2,083 - 625 -
-slack), the delay through each unit on the way (2,083 - 1,250 - slack) and
-the path from the load's input to its flop (2,083 - 625 - slack). Each of
-these is measured from the clock at the reference flop of its unit, and a
-path through a unit starts and ends at the same reference. Only the
-reference flops of the driving and the loading unit can differ, by up to
-the 50 ps that the top-level clock tree may leave between the reference
-flops of two units. A chain passes when its figures, 150 ps of wire for
-every crossing between units, the allowance for gates in ``tgr_top`` and
-50 ps of skew, once per chain, add up to no more than 2,083 ps. Only setup
-is checked.
+reports of every unit they name. It follows every path of a chain bit by
+bit, from a bit of the driver's output, through the input-to-output bit
+pairs of each unit on the way, to a bit of the load's input, and the worst
+of these paths sets the margin of the chain. From the slacks it computes
+the arrival at the driver's output (2,083 - 624.9 - slack), the delay
+through each unit on the way (2,083 - 1,249.8 - slack) and the path from
+the load's input to its flop (2,083 - 624.9 - slack), where 624.9 ps is the
+30 % port budget. Each of these is measured from the clock at the reference
+flop of its unit, and a path through a unit starts and ends at the same
+reference. Only the reference flops of the driving and the loading unit can
+differ, by up to the 50 ps that the top-level clock tree may leave between
+the reference flops of two units. A chain passes when its worst path, 150 ps
+of wire for every crossing between units, the allowance for gates in
+``tgr_top`` and 50 ps of skew, once per chain, add up to no more than
+2,083 ps. Only setup is checked.
+
+At every crossing between units the script decides which bits meet:
+
+* Two ports on one whole net of ``tgr_top`` are paired bit by bit, because
+  each bit of the net joins exactly one bit of each port.
+* Two ports on nets that ``tgr_top`` joins through one assignment per group
+  in a generate loop (the views ``a_*`` and ``w_*``) are paired group by
+  group, and bit by bit within a group. These join a packed group array of
+  one unit to an unpacked one of another, for example ``o_spl_list`` of
+  ``tgr_expire`` to ``i_spl_list`` of ``tgr_alloc``.
+* Every other crossing, from a chip input or through gates or another net of
+  ``tgr_top``, joins every bit to every bit, so the worst bit of one side
+  meets the worst bit of the other.
+
+The netlist of a unit flattens an array port into one vector, and the
+reports name the bits by their index in that vector. The slang front end
+places the element of the left bound in the top bits, so group 0 of an
+unpacked ``[NUM_GROUPS]`` port has the highest bits (``i_spl_list[147:111]``
+of ``tgr_alloc``) and group 0 of a packed ``[NUM_GROUPS-1:0]`` port the
+lowest (``o_spl_list[36:0]`` of ``tgr_expire``). The reports do not show
+this numbering, so the script states the rule once and reads the form of
+each range from the port declaration in the unit's RTL. The rule was
+confirmed by reading a small module with both kinds of array port through
+Yosys with the slang front end of the flow. The width of a group is the
+number of bits in the report divided by ``NUM_GROUPS``. A chain with a
+paired crossing fails when a report does not hold whole groups, when the
+two sides differ in group width, or when a port and its net in ``tgr_top``
+differ in their outer range. A view that is not a plain per-group
+assignment is not recognized, and its crossing is then joined every bit to
+every bit.
+
+The printed line of a chain gives the parts of its worst path and names the
+bits of that path, with the group where it crosses a view (for example
+``group 3, worst bits o_spl_list[111] > i_spl_list[0]``). Before the bits
+were paired, the check added the worst bit of one port to the worst bit of
+the other. It then failed ``ingress.o_stream_item`` to
+``alloc.i_stream_item`` by 131.1 ps, because it added the record bits that
+leave ``tgr_ingress`` last to the close flag, and ``expire.o_spl_list`` to
+``alloc.i_spl_list`` by 13.7 ps, because it added bits of different groups.
 
 The script prints the reference latencies of every report it reads, one
 line per chain with its margin and its parts, and a last line that says
@@ -350,8 +384,9 @@ table is checked and passes. It fails on a missing or incomplete report, an
 unparsed line, a port without a timed path and an open chain. At the routed
 stage it also fails on a report without a fingerprint, a report of another
 unit and a stale report, whose fingerprint differs from that of the
-sources in the tree. The script names every stale unit, and you must lay it
-out again with ``make pnr PNR_UNITS=<unit>``.
+sources in the tree. The script names every stale unit, and every chain
+through it fails as missing until you lay the unit out again with ``make pnr
+PNR_UNITS=<unit>``.
 
 ==============================================  ==============================
 Command                                         Reports read
@@ -702,51 +737,60 @@ back to ``tgr_bucket`` and the counter sums. Under the earlier constraints
 the allocator's inputs were credited with its own insertion delay of up to
 899 ps, which is why these chains passed before (design review I1).
 
-The link response register (see Changes to the RTL) fixes them. On the
-reports committed with this document, ``make -C syn boundary`` reads the
-reports of all ten units. The chains through the link read and the
-tightest others are:
+The link response register (see Changes to the RTL) fixes them. With the
+sources from which the committed reports were built, before ``o_pf_valid``
+of ``tgr_alloc`` was sent from a flop, ``make -C syn boundary`` reads the
+reports of all ten units, and 88 of the 89 chains pass. The chains through
+the link read and the tightest others are listed below. Before is the margin
+on the layouts before the link response register, where it was recorded.
+Earlier is the margin from the same reports by the earlier check, which
+paired bits only at the first crossing of a chain and only on one whole net
+of ``tgr_top``, and Paired the margin with the bits paired as described
+under The check.
 
-======================================================  =========  ===========  ========================
-Chain                                                   Before     Now          Measured by
-======================================================  =========  ===========  ========================
-alloc.o_pf_valid to bucket                              +67.2 ps   -25.0 ps     ``make -C syn boundary``
-expire.o_spl_list to alloc                              --         -13.7 ps     ``make -C syn boundary``
-bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  +24.8 ps     ``make -C syn boundary``
-ingress.o_stream_item through alloc to walk.i_rd_grant  --         +62.2 ps     ``make -C syn boundary``
-alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  +126.8 ps    ``make -C syn boundary``
-bucket.o_lnk_double through alloc to bucket.i_sw_valid  -858.9 ps  +135.9 ps    ``make -C syn boundary``
-ingress.o_stream_item to alloc                          --         +136.9 ps    ``make -C syn boundary``
-bucket.o_lnk_double to alloc                            -263.0 ps  +456.0 ps    ``make -C syn boundary``
-bucket.o_lnk_double through alloc to csr.i_flist_error  -237.8 ps  +654.6 ps    ``make -C syn boundary``
-bucket.o_lnk_next to alloc                              +281.4 ps  +1,145.4 ps  ``make -C syn boundary``
-======================================================  =========  ===========  ========================
+======================================================  =========  ===========  ===========  ========================
+Chain                                                   Before     Earlier      Paired       Measured by
+======================================================  =========  ===========  ===========  ========================
+alloc.o_pf_valid to bucket                              +67.2 ps   -25.0 ps     -25.0 ps     ``make -C syn boundary``
+expire.o_spl_list to alloc                              --         -13.7 ps     +35.2 ps     ``make -C syn boundary``
+ingress.o_stream_item through alloc to walk.i_rd_grant  --         +62.2 ps     +70.8 ps     ``make -C syn boundary``
+ingress.o_stream_item to alloc                          --         +136.9 ps    +136.9 ps    ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_inc          -713.3 ps  +24.8 ps     +155.4 ps    ``make -C syn boundary``
+bucket.o_sw_ready to alloc                              --         +163.4 ps    +198.7 ps    ``make -C syn boundary``
+alloc.o_pf_valid through bucket to walk.i_wk_grant      --         +151.4 ps    +215.8 ps    ``make -C syn boundary``
+walk.o_rd_entry through alloc to walk.i_rd_grant        --         +234.1 ps    +253.7 ps    ``make -C syn boundary``
+alloc.o_pf_valid through bucket to alloc.i_pf_grant     +261.6 ps  +126.8 ps    +260.6 ps    ``make -C syn boundary``
+bucket.o_lnk_double through alloc to bucket.i_sw_valid  -858.9 ps  +135.9 ps    +266.5 ps    ``make -C syn boundary``
+expire.o_spl_list through alloc to bucket.i_sw_next     --         +252.9 ps    +444.7 ps    ``make -C syn boundary``
+bucket.o_lnk_double to alloc                            -263.0 ps  +456.0 ps    +586.6 ps    ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_flist_error  -237.8 ps  +654.6 ps    +719.4 ps    ``make -C syn boundary``
+bucket.o_lnk_next to alloc                              +281.4 ps  +1,145.4 ps  +1,261.6 ps  ``make -C syn boundary``
+======================================================  =========  ===========  ===========  ========================
 
 The uncorrectable flag now leaves ``tgr_bucket`` 283 ps after the reference
 clock. One chain fails. The prefetch request ``o_pf_valid`` of ``tgr_alloc``
-now compares the list length with a bound that depends on the reads in
-flight and the pool room with the pool count plus those reads, and it
-leaves the unit up to 879 ps after the reference clock, against 731 ps
-before. ``tgr_bucket`` takes up to 1,028 ps from ``i_pf_valid`` through the
-grant to the read enable and address of its link RAM macros. Both worst
-figures belong to group 3 (``o_pf_valid[0]`` in the netlist of
-``tgr_alloc``, which numbers the unpacked group array from the top, and
-``i_pf_valid[3]`` in that of ``tgr_bucket``), so the connection fails by
-24.8 ps, and the other groups fit by 318 ps or more. The check pairs these
-two buses as a whole because ``tgr_top`` joins them through an assignment
-per group. The fix is to send ``o_pf_valid`` from a flop, loaded from the
-next pool count, list length and reads in flight, which needs a new layout
-of ``tgr_alloc``. It was not made.
+compares the list length with a bound that depends on the reads in flight
+and the pool room with the pool count plus those reads, and it leaves the
+unit up to 879 ps after the reference clock, against 731 ps before.
+``tgr_bucket`` takes up to 1,028 ps from ``i_pf_valid`` through the grant to
+the read enable and address of its link RAM macros. Both worst figures
+belong to group 3 (``o_pf_valid[0]`` of ``tgr_alloc`` and ``i_pf_valid[3]``
+of ``tgr_bucket``), so the connection fails by 25.0 ps. Summed by hand from
+the same reports, the other groups fit by 317.5 ps or more. The RTL of
+``tgr_alloc_group`` now sends ``o_pf_valid`` from a flop, and the prefetch
+request chains await the new layout of ``tgr_alloc``.
 
-The second failing chain is an artifact of the bus-wide pairing. ``tgr_top``
-joins the packed group array ``o_spl_list`` of ``tgr_expire`` to the unpacked
-``i_spl_list`` of ``tgr_alloc`` through an assignment per group, and the
-netlist of ``tgr_alloc`` numbers the unpacked groups from the top, so the
-check cannot pair the bits and adds the worst of each side, which belong to
-different groups. Summed by hand from the two committed reports, group by
-group and bit by bit, the worst bit fits by 35.4 ps (group 3, count bit 0).
-The check still fails on this chain, because a sum made by hand is not the
-check.
+The splice list connection fits by 35.2 ps with its groups paired, at
+bit 0 of the count of group 3 (``o_spl_list[111]`` of ``tgr_expire`` and
+``i_spl_list[0]`` of ``tgr_alloc``). A sum made by hand from the same
+reports gave 35.4 ps, because it took the port budget as 625 ps.
+
+With the present RTL the sources of ``tgr_alloc`` differ from the
+fingerprint in its committed report. ``make -C syn boundary`` therefore
+refuses that report and fails the 37 chains through ``tgr_alloc``, the three
+from ``o_pf_valid`` among them, as missing. The other 52 chains pass. The
+check passes only when a new layout of ``tgr_alloc`` replaces
+``syn/ports/tgr_alloc.rpt`` and every chain fits on it.
 
 Results
 -------

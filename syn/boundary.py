@@ -20,8 +20,16 @@ class ReportError(Exception):
     pass
 
 
-def bus(name):
-    return re.sub(r"\[\d+\]$", "", name)
+def split_bit(name):
+    """Return the port and the bit of a report name, with None for a one-bit port."""
+    match = re.fullmatch(r"(.*)\[(\d+)\]", name)
+    if match:
+        return match.group(1), int(match.group(2))
+    return name, None
+
+
+def bit_name(port, bit):
+    return port if bit is None else f"{port}[{bit}]"
 
 
 def to_slack(text, where):
@@ -38,23 +46,6 @@ def keep_worst(table, key, slack):
         table.setdefault(key, None)
     elif table.get(key) is None or slack < table[key]:
         table[key] = slack
-
-
-def keep_bit(table, name, slack):
-    match = re.match(r"(.*)\[(\d+)\]$", name)
-    if match:
-        keep_worst(table.setdefault(match.group(1), {}), int(match.group(2)), slack)
-
-
-def top_nets():
-    """Return the net of tgr_top on each port of each unit instance."""
-    with open(os.path.join(REPO, "rtl", "tgr_top.sv")) as handle:
-        text = re.sub(r"//.*", "", handle.read())
-    nets = {}
-    for module, body in re.findall(r"\b(tgr_\w+)\s+u_\w+\s*\((.*?)\);", text, flags=re.S):
-        for port, net in re.findall(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)", body):
-            nets[(module, port)] = net
-    return nets
 
 
 def unit_sources(unit):
@@ -108,11 +99,10 @@ def is_latency(fields):
 
 
 def read_report(path):
-    """Return the worst slack of every output, input and input-to-output pair."""
+    """Return the slack of every output bit, input bit and input-to-output bit pair."""
     if not os.path.isfile(path):
         raise ReportError(f"{path} is missing")
     outputs, inputs, through = {}, {}, {}
-    out_bits, in_bits, thru_bits = {}, {}, {}
     period = None
     stamp = None
     latency = []
@@ -133,24 +123,24 @@ def read_report(path):
                 period = to_slack(fields[1], where)
             elif fields and is_latency(fields):
                 latency.append(" ".join(fields))
-            elif len(fields) == 3 and fields[0] == "out":
-                keep_worst(outputs, bus(fields[1]), to_slack(fields[2], where))
-                keep_bit(out_bits, fields[1], to_slack(fields[2], where))
-            elif len(fields) == 3 and fields[0] == "in":
-                keep_worst(inputs, bus(fields[1]), to_slack(fields[2], where))
-                keep_bit(in_bits, fields[1], to_slack(fields[2], where))
+            elif len(fields) == 3 and fields[0] in ("out", "in"):
+                port, bit = split_bit(fields[1])
+                table = outputs if fields[0] == "out" else inputs
+                keep_worst(table.setdefault(port, {}), bit, to_slack(fields[2], where))
             elif len(fields) == 4 and fields[0] == "thru":
-                key = (bus(fields[1]), bus(fields[2]))
-                keep_worst(through, key, to_slack(fields[3], where))
-                keep_bit(thru_bits.setdefault(key, {}), fields[1], to_slack(fields[3], where))
+                source, source_bit = split_bit(fields[1])
+                sink, sink_bit = split_bit(fields[2])
+                slack = to_slack(fields[3], where)
+                if slack is None:
+                    raise ReportError(f"{where}: path without a slack")
+                keep_worst(through.setdefault((source, sink), {}), (source_bit, sink_bit), slack)
             else:
                 raise ReportError(f"{where}: unparsed line '{line.rstrip()}'")
     if not ended:
         raise ReportError(f"{path} has no end mark, the report is incomplete")
     if period is None or abs(period - PERIOD) > 0.05:
         raise ReportError(f"{path}: period {period} differs from {PERIOD}")
-    return {"out": outputs, "in": inputs, "thru": through, "stamp": stamp, "latency": latency,
-            "out_bits": out_bits, "in_bits": in_bits, "thru_bits": thru_bits}
+    return {"out": outputs, "in": inputs, "thru": through, "stamp": stamp, "latency": latency}
 
 
 def check_stamp(unit, report, path):
@@ -189,104 +179,273 @@ def split(name):
     return unit, port
 
 
-def figure(reports, unit, kind, key, what):
+def strip_comments(text):
+    return re.sub(r"//.*", "", re.sub(r"/\*.*?\*/", "", text, flags=re.S))
+
+
+def package_values():
+    """Return the integer parameters of tgr_pkg that are given as plain numbers."""
+    with open(os.path.join(REPO, "rtl", "tgr_pkg.sv")) as handle:
+        text = strip_comments(handle.read())
+    values = {}
+    for name, value in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*(\d+)\s*;", text):
+        values.setdefault(name, []).append(int(value))
+    return values
+
+
+def dimensions(text):
+    return [re.sub(r"\s", "", part) for part in re.findall(r"\[([^\]]*)\]", text)]
+
+
+def declarations(text):
+    """Return the packed and unpacked ranges of every declared name, ports included."""
+    found = {}
+    ranges = r"((?:\[[^\]]*\]\s*)*)"
+    pattern = (r"^\s*(?:(?:input|output|inout)\s+)?(?:\w+(?:::\w+)?\s*)?" + ranges
+               + r"(\w+)\s*" + ranges + r"[,;)]?\s*$")
+    for line in text.splitlines():
+        match = re.match(pattern, line)
+        if match and not re.match(r"\s*(assign|end|begin|module|import)\b", line):
+            found[match.group(2)] = (dimensions(match.group(1)), dimensions(match.group(3)))
+    return found
+
+
+class Top:
+    """Nets of tgr_top, the ports they join and the element views between them."""
+
+    def __init__(self):
+        with open(os.path.join(REPO, "rtl", "tgr_top.sv")) as handle:
+            text = strip_comments(handle.read())
+        self.values = package_values()
+        self.nets = {}
+        for module, body in re.findall(r"\b(tgr_\w+)\s+u_\w+\s*\((.*?)\);", text, flags=re.S):
+            for port, net in re.findall(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)", body):
+                self.nets[(module, port)] = net
+        self.declared = declarations(text)
+        self.units = {}
+
+        # Collect the per-element views of generate loops
+        self.views = {}
+        self.bound = {}
+        loop = (r"for\s*\(\s*genvar\s+(\w+)\s*=\s*0\s*;\s*\1\s*<\s*(\w+)\s*;\s*\1\s*\+\+\s*\)"
+                r"\s*begin\b(.*?)\bend\b")
+        for index, bound, body in re.findall(loop, text, flags=re.S):
+            view = rf"assign\s+(\w+)\s*\[\s*{index}\s*\]\s*=\s*(\w+)\s*\[\s*{index}\s*\]\s*;"
+            for left, right in re.findall(view, body):
+                self.join(left, right, bound)
+
+    def root(self, net):
+        while net in self.views:
+            net = self.views[net]
+        return net
+
+    def join(self, left, right, bound):
+        for net in (left, right):
+            if self.bound.setdefault(net, bound) != bound:
+                raise ReportError(f"net {net} of tgr_top has views of other lengths")
+        left, right = self.root(left), self.root(right)
+        if left != right:
+            self.views[left] = right
+
+    def value(self, name):
+        if re.fullmatch(r"\d+", name):
+            return int(name)
+        values = self.values.get(name, [])
+        if len(values) != 1:
+            raise ReportError(f"tgr_pkg gives {len(values)} plain values for {name}")
+        return values[0]
+
+    def outer(self, ranges, what):
+        """Return the element count of the outer range and whether its element 0 is at the top."""
+        packed, unpacked = ranges
+        if unpacked:
+            if re.fullmatch(r"\w+", unpacked[0]):
+                return self.value(unpacked[0]), True
+        elif packed:
+            match = re.fullmatch(r"(\w+)-1:0", packed[0])
+            if match:
+                return self.value(match.group(1)), False
+        raise ReportError(f"{what} has no outer range of the form [N] or [N-1:0]")
+
+    def port_ranges(self, unit, port):
+        if unit not in self.units:
+            with open(os.path.join(REPO, "rtl", f"{unit}.sv")) as handle:
+                text = strip_comments(handle.read())
+            header = re.search(r"\bmodule\s+\w+.*?\)\s*;", text, flags=re.S)
+            self.units[unit] = declarations(header.group(0) if header else "")
+        if port not in self.units[unit]:
+            raise ReportError(f"rtl/{unit}.sv declares no port {port}")
+        return self.units[unit][port]
+
+    def layout(self, unit, port, bits, count):
+        """Return the element and the offset of every netlist bit of an array port.
+
+        The slang front end flattens an array port into one vector with the
+        element of its left bound in the top bits. Element 0 of an unpacked
+        [N] array therefore has the highest bits and element 0 of a packed
+        [N-1:0] array the lowest."""
+        what = f"{unit}.{port}"
+        net = self.nets[(unit, port)]
+        ranges = self.port_ranges(unit, port)
+        if net not in self.declared:
+            raise ReportError(f"tgr_top declares no net {net}")
+        if ranges[1][:1] != self.declared[net][1][:1] or \
+                (not ranges[1] and ranges[0][:1] != self.declared[net][0][:1]):
+            raise ReportError(f"{what} and net {net} differ in their outer range")
+        elements, from_top = self.outer(ranges, what)
+        if elements != count:
+            raise ReportError(f"{what} has {elements} elements, its view has {count}")
+        width = len(bits) // elements
+        if None in bits or sorted(bits) != list(range(width * elements)):
+            raise ReportError(f"{what} has {len(bits)} bits in its report, "
+                              f"not {elements} whole elements")
+        places = {}
+        for bit in bits:
+            slot, offset = divmod(bit, width)
+            places[bit] = (elements - 1 - slot if from_top else slot, offset)
+        return places
+
+    def pairing(self, source, sink, source_bits, sink_bits):
+        """Return the sink bit and the view element of every source bit, or None.
+
+        None means that the two ports are not joined bit for bit, because a
+        chip port, a gate of tgr_top or another net lies between them."""
+        if source[0] == "top":
+            return None
+        net = self.nets.get(source)
+        other = self.nets.get(sink)
+        if not net or not other or not re.fullmatch(r"\w+", net) or not re.fullmatch(r"\w+", other):
+            return None
+
+        # Join one net bit for bit
+        if net == other:
+            if set(source_bits) != set(sink_bits):
+                raise ReportError(f"{source[0]}.{source[1]} and {sink[0]}.{sink[1]} "
+                                  f"differ in width on net {net}")
+            return {bit: (bit, None) for bit in source_bits}
+        if self.root(net) != self.root(other):
+            return None
+        if self.bound[net] != self.bound[other]:
+            raise ReportError(f"nets {net} and {other} of tgr_top have views of other lengths")
+
+        # Join two views of one net element by element
+        bound = self.bound[net]
+        count = self.value(bound)
+        out_places = self.layout(source[0], source[1], source_bits, count)
+        in_places = self.layout(sink[0], sink[1], sink_bits, count)
+        in_bits = {place: bit for bit, place in in_places.items()}
+        if set(in_bits) != set(out_places.values()):
+            raise ReportError(f"{source[0]}.{source[1]} and {sink[0]}.{sink[1]} "
+                              f"differ in element width")
+        label = "group" if bound == "NUM_GROUPS" else "element"
+        return {bit: (in_bits[place], f"{label} {place[0]}") for bit, place in out_places.items()}
+
+
+def port_table(reports, unit, kind, port, what):
+    """Return every bit of a port with its slack."""
     if unit not in reports:
         raise ReportError(f"no usable report for {unit}")
     table = reports[unit][kind]
-    if key not in table:
+    if port not in table:
         raise ReportError(f"{unit} report has no {what}")
-    if table[key] is None:
+    return table[port]
+
+
+def port_bits(reports, unit, kind, port, what):
+    """Return every bit of a port with its slack, failing on a port without a timed bit."""
+    table = port_table(reports, unit, kind, port, what)
+    if all(slack is None for slack in table.values()):
         raise ReportError(f"{unit} report has no timed path for {what}")
-    return table[key]
+    return table
 
 
-def bit_pair(row, reports, nets):
-    """Return the worst bit of a direct connection as (start, end, bit), or None.
+def cross(state, source, sink, source_bits, sink_bits, top):
+    """Carry the worst path to every bit of an output over to the bits of the next input.
 
-    A driver bus and a load bus on the same whole net of tgr_top carry each bit
-    from one port to the other, so their slacks are paired bit by bit."""
-    driver, source = split(row["driver"])
-    load, sink = split(row["load"])
-    if row["through"] or row["top"] or driver == "top":
-        return None
-    net = nets.get((driver, source))
-    if not net or not re.fullmatch(r"\w+", net) or nets.get((load, sink)) != net:
-        return None
-    if driver not in reports or load not in reports:
-        return None
-    outs = reports[driver]["out_bits"].get(source)
-    ins = reports[load]["in_bits"].get(sink)
-    if not outs or not ins or set(outs) != set(ins):
-        return None
-    if any(outs[bit] is None or ins[bit] is None for bit in outs):
-        return None
-    worst = None
-    for bit in sorted(outs):
-        start = PERIOD - IO_DELAY - outs[bit]
-        end = PERIOD - IO_DELAY - ins[bit]
-        if worst is None or start + end > worst[0] + worst[1]:
-            worst = (start, end, bit)
-    return worst
+    Paired ports hand each bit on to its own partner. Other ports are joined
+    every bit to every bit, so the worst bit of one side meets the worst of
+    the other."""
+    pairs = top.pairing(source, sink, source_bits, sink_bits)
+    if pairs is None:
+        worst = max(state.values(), key=lambda item: item[0])
+        return {bit: worst for bit in sink_bits}
+    carried = {}
+    for bit, item in state.items():
+        partner, element = pairs[bit]
+        if partner in sink_bits:
+            total, parts, path, seen = item
+            carried[partner] = (total, parts, path, seen or element)
+    if not carried:
+        raise ReportError(f"no timed bit of {source[0]}.{source[1]} "
+                          f"meets a timed bit of {sink[0]}.{sink[1]}")
+    return carried
 
 
-def first_pair(row, reports, nets):
-    """Return the worst bit from a driver through the first unit of a chain.
-
-    The pairing is the one of bit_pair, applied to the driver and the source
-    port of the first path through a unit, as (start, delay, bit), or None."""
-    driver, source = split(row["driver"])
-    if not row["through"] or driver == "top":
-        return None
-    unit, ports = split(row["through"][0])
-    entry, _, exit_port = ports.partition(":")
-    net = nets.get((driver, source))
-    if not net or not re.fullmatch(r"\w+", net) or nets.get((unit, entry)) != net:
-        return None
-    if driver not in reports or unit not in reports:
-        return None
-    outs = reports[driver]["out_bits"].get(source)
-    paths = reports[unit]["thru_bits"].get((entry, exit_port), {}).get(entry)
-    if not outs or not paths or not set(paths) <= set(outs):
-        return None
-    if any(outs[bit] is None or paths[bit] is None for bit in paths):
-        return None
-    worst = None
-    for bit in sorted(paths):
-        start = PERIOD - IO_DELAY - outs[bit]
-        delay = PERIOD - 2 * IO_DELAY - paths[bit]
-        if worst is None or start + delay > worst[0] + worst[1]:
-            worst = (start, delay, bit)
-    return worst
+def order(bit):
+    return -1 if bit is None else bit
 
 
-def check_row(row, reports, nets):
-    """Return the margin of one chain and the parts that make it up."""
-    paired = bit_pair(row, reports, nets)
-    if paired:
-        start, end, bit = paired
-        total = start + end + WIRE + SKEW
-        return PERIOD - total, [start, end], WIRE, bit
+def check_row(row, reports, top):
+    """Return the margin of one chain and the figures of its worst path."""
     unit, port = split(row["driver"])
-    hops = row["through"]
-    first = first_pair(row, reports, nets)
-    if first:
-        start, delay, bit = first
-        parts = [start, delay]
-        hops = hops[1:]
-    elif unit == "top":
-        parts = [IO_DELAY]
+    if unit == "top":
+        state = {None: (IO_DELAY, [IO_DELAY], [port], None)}
+        source_bits = [None]
     else:
-        parts = [PERIOD - IO_DELAY - figure(reports, unit, "out", port, f"output {port}")]
-    for hop in hops:
+        slacks = port_bits(reports, unit, "out", port, f"output {port}")
+        state = {}
+        for bit in sorted(slacks, key=order):
+            if slacks[bit] is not None:
+                start = PERIOD - IO_DELAY - slacks[bit]
+                state[bit] = (start, [start], [bit_name(port, bit)], None)
+        source_bits = list(slacks)
+    source = (unit, port)
+
+    # Follow every path through the units on the way
+    for hop in row["through"]:
         unit, ports = split(hop)
-        source, _, sink = ports.partition(":")
-        slack = figure(reports, unit, "thru", (source, sink), f"path {source} to {sink}")
-        parts.append(PERIOD - 2 * IO_DELAY - slack)
+        entry, _, exit_port = ports.partition(":")
+        if unit not in reports:
+            raise ReportError(f"no usable report for {unit}")
+        paths = reports[unit]["thru"].get((entry, exit_port))
+        if not paths:
+            raise ReportError(f"{unit} report has no timed path for path {entry} to {exit_port}")
+        entry_bits = port_table(reports, unit, "in", entry, f"input {entry}")
+        carried = cross(state, source, (unit, entry), source_bits, list(entry_bits), top)
+        state = {}
+        steps = sorted(paths.items(), key=lambda item: tuple(map(order, item[0])))
+        for (bit, out_bit), slack in steps:
+            if bit not in carried:
+                continue
+            total, parts, path, seen = carried[bit]
+            delay = PERIOD - 2 * IO_DELAY - slack
+            step = f"{bit_name(entry, bit)}:{bit_name(exit_port, out_bit)}"
+            if out_bit not in state or total + delay > state[out_bit][0]:
+                state[out_bit] = (total + delay, parts + [delay], path + [step], seen)
+        if not state:
+            raise ReportError(f"no timed bit reaches {unit}.{entry} on the way to {exit_port}")
+        source = (unit, exit_port)
+        source_bits = list(port_table(reports, unit, "out", exit_port, f"output {exit_port}"))
+
+    # Add the path into the load
     unit, port = split(row["load"])
-    parts.append(PERIOD - IO_DELAY - figure(reports, unit, "in", port, f"input {port}"))
+    slacks = port_bits(reports, unit, "in", port, f"input {port}")
+    timed = [bit for bit in slacks if slacks[bit] is not None]
+    carried = cross(state, source, (unit, port), source_bits, list(slacks), top)
+    worst = None
+    for bit in sorted(carried, key=order):
+        if bit not in timed:
+            continue
+        total, parts, path, seen = carried[bit]
+        end = PERIOD - IO_DELAY - slacks[bit]
+        if worst is None or total + end > worst[0]:
+            worst = (total + end, parts + [end], path + [bit_name(port, bit)], seen)
+    if worst is None:
+        raise ReportError(f"no timed bit of the chain meets a timed bit of {row['load']}")
+    total, parts, path, seen = worst
     wire = WIRE * (len(row["through"]) + 1)
-    total = sum(parts) + wire + row["top"] + SKEW
-    return PERIOD - total, parts, wire, first[2] if first else None
+    margin = PERIOD - (total + wire + row["top"] + SKEW)
+    return margin, parts, wire, path, seen
 
 
 def main():
@@ -349,7 +508,10 @@ def main():
             unreadable += 1
 
     # Check every chain
-    nets = top_nets()
+    try:
+        top = Top()
+    except ReportError as error:
+        sys.exit(f"boundary: {error}")
     failed = 0
     for row in rows:
         chain = " > ".join([row["driver"]] + row["through"] + [row["load"]])
@@ -358,7 +520,7 @@ def main():
             failed += 1
             continue
         try:
-            margin, parts, wire, bit = check_row(row, reports, nets)
+            margin, parts, wire, path, element = check_row(row, reports, top)
         except ReportError as error:
             print(f"FAILED  missing  {chain}  ({error})")
             failed += 1
@@ -367,8 +529,10 @@ def main():
         if row["top"]:
             detail += f" + {row['top']:.0f} top"
         detail += f" + {SKEW:.0f} skew"
-        if bit is not None:
-            detail += f", worst bit [{bit}]"
+        if element:
+            detail += f", {element}"
+        if any(step.endswith("]") for step in path):
+            detail += ", worst bits " + " > ".join(path)
         status = "ok    " if margin >= 0 else "FAILED"
         failed += margin < 0
         print(f"{status}  {margin:+7.1f}  {chain}  ({detail})")
