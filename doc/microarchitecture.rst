@@ -554,3 +554,314 @@ queues                    descriptors
 
 An entry is named by ``{row, bank}`` inside its group, so consecutive fresh
 entries rotate over the four banks.
+
+tgr_agg
+-------
+
+``tgr_agg`` joins the four instances of ``tgr_quad`` to the four lanes. What
+it shows at the lanes and registers is specified in the section on
+``tgr_quad`` of ``interface.rst``. Types and constants come from
+``rtl/tgr_agg_pkg.sv``. Every unit runs on ``i_clk`` and is reset by the core
+reset of ``tgr_agg`` (``i_rst_n``), except ``tgr_agg_csr``, which is reset by
+``i_presetn``.
+
+.. code-block:: text
+
+    instance k --block, raw level--> tgr_agg_src k --frames--> tgr_agg_merge
+         ^                              | independent path          | merged stream
+         |  raw request                 v                           v
+    tgr_agg_mode --lane commands--> tgr_agg_bond <------------------+
+         ^   route                      | 4 lanes, scramblers, markers
+         |                              v
+    tgr_agg_csr (APB, MODE, counters)   serializers
+
+Units
+~~~~~
+
+=============  =====  ========================================================
+Unit           Count  Contents
+=============  =====  ========================================================
+tgr_agg_src    4      router of one source, frame check, source field, abort
+                      insertion, FIFO of SRC_DEPTH blocks in flops
+tgr_agg_merge  1      round-robin frame choice, cut-through stream, frame and
+                      abort counts
+tgr_agg_bond   1      round staging, striping, markers, idles, PRBS, the
+                      independent lane stages, the four lane scramblers
+tgr_agg_mode   1      mode controller: raw request, routing, change steps,
+                      recovery after a core reset of ``tgr_agg``
+tgr_agg_csr    1      APB4 register file, voted configuration, counters
+tgr_agg        1      top, wiring only
+tgr_quad       1      four ``tgr_top``, one ``tgr_agg``, APB decode, fast
+                      command fan-out
+=============  =====  ========================================================
+
+Handshake rules
+~~~~~~~~~~~~~~~
+
+Every stream between units is valid/ready. A valid is never lowered and its
+data never changed until the transfer, except where a core reset clears it.
+Ready never depends on the valid or the data of the same transfer. Outputs
+marked *reg* come straight from a flop.
+
+Source blocks (instance to tgr_agg_src)
+   Routed by the raw level ``i_raw`` that the instance shows in the cycle of
+   the transfer. A raw block goes to the FIFO when ``i_raw_to_fifo`` is high
+   and to the independent path otherwise. A scrambled block follows
+   ``i_scr_route``: ``SCR_LANE`` to the independent path, ``SCR_HOLD`` waits
+   with ``o_ready`` low, ``SCR_DROP`` is taken and dropped. ``o_ready`` for a
+   FIFO-bound block is "FIFO not full", whatever the block holds, because a
+   block in error takes the place of the abort that may replace it.
+
+Frame check (in tgr_agg_src, at the FIFO write)
+   A header opens an event frame and a trailer closes it. A service block is
+   a frame of one block. An idle is dropped. A data block or trailer outside
+   a frame, a header or service block inside a frame, and any other control
+   type are protocol errors: the block is dropped, ``o_proto_error`` pulses,
+   and when a frame was open an abort with reason ``ABORT_PROTOCOL`` is
+   written in its place and closes the frame. The source number is written
+   into header ``P[51:50]`` and service ``P[15:14]`` at the write. Blocks on
+   the independent path are passed unchanged and unchecked.
+
+Frame ready (tgr_agg_src to tgr_agg_merge)
+   ``o_frame_ready`` (reg) is high when the oldest frame in the FIFO that
+   the merge has not started is either complete in the FIFO (its last block
+   is there) or has at least ``i_start_level`` blocks there. ``o_head_valid``
+   (reg) is high when the FIFO holds a block. The head block ``o_head``
+   (reg, ``frame_block_t``) carries ``last`` on a trailer, a service block
+   and an abort, and ``is_abort`` on an abort.
+
+Source reset (tgr_agg_src)
+   ``i_src_rst_n`` low clears the FIFO and the frame check. When a block of
+   the oldest frame has been popped and its last block has not, an abort
+   with reason ``ABORT_SOURCE_RESET`` is written into the cleared FIFO in the
+   first cycle of the reset, with ``last`` set. It is the only block that
+   ``o_head_valid`` shows while the reset lasts. A pop in the first cycle of
+   the reset counts as popped. ``o_ready`` is low during the reset.
+
+Merged stream (tgr_agg_merge to tgr_agg_bond)
+   valid/ready, ``frame_block_t``. The merge picks a source round robin,
+   starting after the source it picked last, among those with
+   ``i_frame_ready``. When none is ready it picks in the same way among those
+   with ``i_head_valid``. It pops the first block of the picked source in the
+   cycle it picks, so the merge is locked on a source only once a block of
+   that frame has left the FIFO. It then pops that source only, at most one
+   block a cycle, until it pops a block with ``last``. When the source runs
+   dry mid-frame, ``o_valid`` goes low and the frame waits. Frame ends are
+   carried by ``last``, never by a gap.
+
+Independent path (tgr_agg_src k to lane k of tgr_agg_bond)
+   valid/ready, ``ind_block_t``. ``raw`` set means that lane k must scramble
+   the payload. ``o_ind_ready[k]`` (reg) is high only when lane k can offer
+   the block in the next cycle within the block timing rule, so a block
+   passes one register stage.
+
+Lane commands (tgr_agg_mode to tgr_agg_bond)
+   ``i_cmd_valid`` with ``i_cmd`` (``bond_cmd_t``) is held until the one-cycle
+   pulse ``o_cmd_done``. The bond alone decides when a frame boundary of the
+   merged stream is reached: for ``CMD_RESIZE``, ``CMD_UNBOND`` and
+   ``CMD_PRBS_ON`` it takes further blocks from the merge only while a frame
+   is open, issues the rounds of its staging buffer, and then issues the
+   command's rounds. ``CMD_BOND`` waits until every independent lane stage
+   has no block and no handover marker left to offer. ``o_cmd_done`` pulses
+   in the cycle the last round of the command is offered:
+   the marker round for ``CMD_BOND`` and ``CMD_RESIZE``, the last marker round
+   for ``CMD_UNBOND``, the first PRBS round for ``CMD_PRBS_ON``, and the first
+   round after PRBS that is neither PRBS nor a marker round for
+   ``CMD_PRBS_OFF``.
+
+Scramblers
+   There are exactly four scramblers, one per lane, all in ``tgr_agg_bond``
+   in front of the lane output registers. Each is a 64-bit parallel
+   x^58 + x^39 + 1 scrambler whose state is loaded with the last 58 payload
+   bits of every block the lane offers, scrambled by the lane, by the instance
+   or not at all (PRBS). A core reset of ``tgr_agg`` sets it to all ones,
+   nothing else loads it.
+
+tgr_agg_src
+~~~~~~~~~~~
+
+Parameter ``SOURCE`` (0 to 3) is the source number written into headers and
+service blocks.
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_src_rst_n                       in    logic                  core reset of the instance
+i_valid, i_block; o_ready         i/o   ``block_t``            blocks of the instance
+i_raw                             in    logic                  raw level of the instance
+i_raw_to_fifo                     in    logic                  raw blocks go to the FIFO
+i_scr_route                       in    ``scr_route_e``        fate of scrambled blocks
+i_start_level                     in    ``[SRC_LEVEL_W-1:0]``  START_LEVEL
+o_head_valid, o_head; i_pop       o/i   ``frame_block_t``      FIFO head (reg)
+o_frame_ready                     out   logic                  oldest unstarted frame ready
+                                                               (reg)
+o_empty                           out   logic                  FIFO empty (reg)
+o_ind_valid, o_ind; i_ind_ready   o/i   ``ind_block_t``        independent path
+o_proto_error                     out   logic                  protocol error pulse
+================================  ====  =====================  =============================
+
+tgr_agg_merge
+~~~~~~~~~~~~~
+
+``[S]`` marks an array over the four sources.
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_head_valid[S], i_head[S]        in    ``frame_block_t``      FIFO heads
+o_pop[S]                          out   logic                  head taken
+i_frame_ready[S]                  in    logic                  frame ready
+o_valid, o_item; i_ready          o/i   ``frame_block_t``      merged stream, output
+                                                               register (reg)
+o_busy                            out   logic                  locked on a frame or output
+                                                               register full (reg)
+o_frame_sent[S]                   out   logic                  a block with ``last`` of
+                                                               source S was taken by the
+                                                               bond
+o_abort_sent                      out   logic                  an abort was taken by the
+                                                               bond
+================================  ====  =====================  =============================
+
+tgr_agg_bond
+~~~~~~~~~~~~
+
+``[L]`` marks an array over the four lanes.
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_valid, i_item; o_ready          i/o   ``frame_block_t``      merged stream, ``o_ready``
+                                                               (reg)
+i_ind_valid[L], i_ind[L]          in    ``ind_block_t``        independent paths
+o_ind_ready[L]                    out   logic                  (reg)
+i_cmd_valid, i_cmd                in    ``bond_cmd_t``         lane command
+o_cmd_done                        out   logic                  command completed
+i_am_period                       in    ``[AM_PERIOD_W-1:0]``  AM_PERIOD
+o_state                           out   ``bond_state_t``       mode in force, lanes on (reg)
+o_marker_round                    out   logic                  a marker round was offered
+o_lane_valid[L]                   out   logic                  block offered (reg)
+o_lane_block[L]                   out   ``[BLOCK_W-1:0]``      block (reg)
+i_lane_ready[L]                   in    logic                  serializer takes the block
+================================  ====  =====================  =============================
+
+The bond stages up to four blocks of the merged stream for the next round,
+one a cycle, so a round of four is ready within four cycles of the previous
+one. When a round is offered, staged block ``i`` goes to lane ``i`` and the
+lanes above the last staged block carry idles. Markers, idles, aborts and
+frame blocks are scrambled by the lane, PRBS blocks are not, and blocks of
+the independent path are scrambled only when ``raw`` is set. After a core
+reset of ``tgr_agg`` the bond offers one idle round on all four lanes before
+anything else, and keeps the mode in force independent with every lane on.
+Each lane keeps a handover flag that decides the lone last marker of an
+independent lane (see ``interface.rst``). The marker count, the round count
+toward the next periodic marker round and the four PRBS-31 generators are
+held here.
+
+tgr_agg_mode
+~~~~~~~~~~~~
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_mode                            in    ``agg_mode_t``         MODE register
+i_src_raw[S]                      in    logic                  raw levels
+i_fifo_empty[S]                   in    logic                  source FIFOs empty
+i_merge_busy                      in    logic                  merge holds a frame
+i_bond_state                      in    ``bond_state_t``       mode in force
+o_raw_req                         out   logic                  raw request of the four
+                                                               instances (reg)
+o_raw_to_fifo                     out   logic                  route of raw blocks (reg)
+o_scr_route                       out   ``scr_route_e``        route of scrambled blocks
+                                                               (reg)
+o_cmd_valid, o_cmd; i_cmd_done    o/i   ``bond_cmd_t``         lane commands
+o_status                          out   ``agg_status_t``       STATUS fields (reg)
+================================  ====  =====================  =============================
+
+The controller runs one step at a time. Each step takes its target from
+``i_mode`` in the cycle it starts, so a MODE write during a step is applied
+by a later step. The routing in each phase is:
+
+===========================  =======  ===========  ==========  ================================
+Phase                        raw_req  raw_to_fifo  scr_route   Ends when
+===========================  =======  ===========  ==========  ================================
+Recovery, bonded target      1        1            SCR_DROP    all levels raw, then as Enter
+Recovery, independent        1        0            SCR_DROP    all levels raw, then Release
+target
+Release                      0        0            SCR_LANE    all levels scrambled
+Independent                  0        0            SCR_LANE    a step starts
+Enter                        1        1            SCR_LANE    ``CMD_BOND`` done
+Bonded                       1        1            SCR_HOLD    a step starts
+Resize, PRBS on, PRBS off    1        1            SCR_HOLD    command done
+Leave                        0        1            SCR_HOLD    ``CMD_UNBOND`` done
+===========================  =======  ===========  ==========  ================================
+
+Enter issues ``CMD_BOND`` once every level shows raw. Leave issues
+``CMD_UNBOND`` once every level shows scrambled, every FIFO is empty and the
+merge is not busy. In the Enter phase that ends a recovery, ``scr_route``
+stays ``SCR_DROP``. The steps and their order are given in ``interface.rst``.
+
+tgr_agg_csr
+~~~~~~~~~~~
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_clk, i_presetn                  in    logic                  clock, register-file reset
+APB4 slave ports                  io                           as ``tgr_top``, 12-bit address
+o_config                          out   ``agg_config_t``       voted configuration (reg)
+i_status                          in    ``agg_status_t``       STATUS fields
+i_inc                             in    ``agg_inc_t``          counter increments
+================================  ====  =====================  =============================
+
+tgr_agg
+~~~~~~~
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_clk                             in    logic                  clock
+i_rst_n                           in    logic                  core reset of ``tgr_agg``
+i_presetn                         in    logic                  register-file reset
+i_src_rst_n[S]                    in    logic                  core resets of the instances
+i_src_valid[S], i_src_block[S]    in    ``[BLOCK_W-1:0]``      instance lanes
+o_src_ready[S]                    out   logic                  instance lanes
+i_src_raw[S]                      in    logic                  raw levels of the instances
+o_raw_req                         out   logic                  raw request (reg), high during
+                                                               the core reset
+APB4 slave ports                  io                           12-bit address
+o_lane_valid[L], o_lane_block[L]  out   ``[BLOCK_W-1:0]``      lanes (reg)
+i_lane_ready[L]                   in    logic                  serializers
+================================  ====  =====================  =============================
+
+``o_src_ready`` and ``o_lane_valid`` are low while ``i_rst_n`` is low. The
+top sums the increments of the units into ``agg_inc_t``.
+
+tgr_quad
+~~~~~~~~
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_clk                             in    logic                  clock
+i_rst_n[4]                        in    logic                  core reset of each instance,
+                                                               also ``i_src_rst_n`` of
+                                                               ``tgr_agg``
+i_agg_rst_n                       in    logic                  core reset of ``tgr_agg``
+i_presetn                         in    logic                  reset of all five register
+                                                               files
+i_cg_valid[4][8], o_cg_ready      i/o   logic                  column groups
+[4][8]
+i_cg_record[4][8]                 in    ``rec_t``              column groups
+i_fc_strobe, i_fc_cmd, i_fc_tag   in                           fast command, fanned out to
+                                                               the four instances
+APB4 slave ports                  io                           ``i_paddr[14:0]``
+o_lane_valid[4], o_lane_block[4]  out   ``[65:0]``             lanes
+i_lane_ready[4]                   in    logic                  serializers
+================================  ====  =====================  =============================
+
+``i_paddr[14:12]`` selects the register file (``QUAD_SELECT_AGG`` for
+``tgr_agg``), and only the selected one sees ``i_psel``. For a select of 5 to
+7, ``tgr_quad`` itself answers with ``o_pready`` and ``o_pslverr`` high and
+``o_prdata`` zero. The instances' ``o_lane_raw`` drive ``i_src_raw`` and
+``o_raw_req`` drives every ``i_lane_raw``. There is no logic in ``tgr_quad``
+other than the decode, the response multiplexer and the fan-out.
