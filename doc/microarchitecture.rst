@@ -784,9 +784,8 @@ by a later step. The routing in each phase is:
 ===========================  =======  ===========  ==========  ================================
 Phase                        raw_req  raw_to_fifo  scr_route   Ends when
 ===========================  =======  ===========  ==========  ================================
-Recovery, bonded target      1        1            SCR_DROP    all levels raw, then as Enter
-Recovery, independent        1        0            SCR_DROP    all levels raw, then Release
-target
+Recovery to bonded           1        1            SCR_DROP    all levels raw, then as Enter
+Recovery to independent      1        0            SCR_DROP    all levels raw, then Release
 Release                      0        0            SCR_LANE    all levels scrambled
 Independent                  0        0            SCR_LANE    a step starts
 Enter                        1        1            SCR_LANE    ``CMD_BOND`` done
@@ -849,8 +848,8 @@ i_rst_n[4]                        in    logic                  core reset of eac
 i_agg_rst_n                       in    logic                  core reset of ``tgr_agg``
 i_presetn                         in    logic                  reset of all five register
                                                                files
-i_cg_valid[4][8], o_cg_ready      i/o   logic                  column groups
-[4][8]
+i_cg_valid[4][8]                  in    logic                  column groups
+o_cg_ready[4][8]                  out   logic                  column groups
 i_cg_record[4][8]                 in    ``rec_t``              column groups
 i_fc_strobe, i_fc_cmd, i_fc_tag   in                           fast command, fanned out to
                                                                the four instances
