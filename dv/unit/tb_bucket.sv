@@ -13,6 +13,8 @@ module tb_bucket;
   localparam int FAULT_GROUP = 1;
   localparam int CODE_W = LINK_W;
   localparam int SCRIPT_TAIL = 6;
+  localparam int CLASH_PERCENT = 30;
+  localparam int CLASH_MIN = 100;
 
   logic clk;
   logic rst_n;
@@ -81,6 +83,25 @@ module tb_bucket;
   link_read_t read_now [NUM_GROUPS];
   link_read_t read_last[NUM_GROUPS];
   link_read_t read_due [NUM_GROUPS];
+
+  // Link writes taken last cycle, this cycle and next cycle
+  typedef struct {
+    bit valid;
+    bit splice;
+    int entry;
+    logic [ENTRY_W-1:0] next;
+  } link_write_t;
+  link_write_t write_last[NUM_GROUPS];
+  link_write_t append_due[NUM_GROUPS];
+  link_write_t append_new[NUM_GROUPS];
+
+  // Reads that meet a write of their word
+  int same_splice;
+  int same_append;
+  int after_splice;
+  int after_append;
+  int before_splice;
+  int before_append;
 
   // Directed reads of the fault group, one request a cycle
   typedef struct {
@@ -189,7 +210,11 @@ module tb_bucket;
       dir_list[g][slot].head = ENTRY_W'(entry);
       dir_list[g][slot].count = COUNT_W'(1);
     end else begin
-      model_link(g, int'(dir_list[g][slot].tail), ENTRY_W'(entry));
+      // Take the link write in the update stage, a cycle after the op
+      append_new[g].valid  = 1'b1;
+      append_new[g].splice = 1'b0;
+      append_new[g].entry  = int'(dir_list[g][slot].tail);
+      append_new[g].next   = ENTRY_W'(entry);
       tail_uses[g][dir_list[g][slot].tail]--;
       dir_list[g][slot].count = dir_list[g][slot].count + 1'b1;
       links_appended++;
@@ -232,6 +257,9 @@ module tb_bucket;
       read_now[g] = '{default: 0};
       read_last[g] = '{default: 0};
       read_due[g] = '{default: 0};
+      write_last[g] = '{default: 0};
+      append_due[g] = '{default: 0};
+      append_new[g] = '{default: 0};
       pf_follow[g] = 1'b0;
       follow_late[g] = 1'b0;
       pf_expect[g] = 1'b0;
@@ -328,6 +356,78 @@ module tb_bucket;
     pf_entry[g] = ENTRY_W'($urandom);
   endtask
 
+  // Aim a read at a word written last cycle, this cycle or next cycle
+  // A word never written is skipped, because a read in the cycle of its
+  // first write returns the unwritten word.
+  task automatic drive_clash_read(input int g);
+    int candidates[$];
+    int entry;
+    if (!chance(CLASH_PERCENT)) begin
+      return;
+    end
+    if (write_last[g].valid) begin
+      candidates.push_back(write_last[g].entry);
+    end
+    if (append_due[g].valid) begin
+      candidates.push_back(append_due[g].entry);
+    end
+    if (append_new[g].valid) begin
+      candidates.push_back(append_new[g].entry);
+    end
+    if (sw_valid[g]) begin
+      candidates.push_back(int'(sw_entry[g]));
+    end
+    if (candidates.size() == 0) begin
+      return;
+    end
+    entry = candidates[$urandom_range(candidates.size()-1)];
+    if (!link_known[g][entry]) begin
+      return;
+    end
+    if (!read_active[g][PF] && (read_active[g][WK] || chance(50))) begin
+      read_active[g][PF] = 1'b1;
+      read_wait[g][PF] = 0;
+      pf_follow[g] = 1'b0;
+      follow_late[g] = 1'b0;
+      pf_target[g] = entry;
+      pf_entry[g] = ENTRY_W'(entry);
+    end else if (!read_active[g][WK]) begin
+      read_active[g][WK] = 1'b1;
+      read_wait[g][WK] = 0;
+      wk_entry[g] = ENTRY_W'(entry);
+    end
+  endtask
+
+  // Aim a splice write at a word read this cycle or last cycle
+  // The ready comes from a flop, so it already tells whether the write is
+  // taken in this cycle.
+  task automatic drive_clash_splice(input int g);
+    int candidates[$];
+    int entry;
+    if (sw_valid[g] || !sw_ready[g] || !chance(CLASH_PERCENT)) begin
+      return;
+    end
+    if (read_active[g][PF]) begin
+      candidates.push_back(pf_target[g]);
+    end
+    if (read_active[g][WK]) begin
+      candidates.push_back(int'(wk_entry[g]));
+    end
+    if (read_last[g].valid) begin
+      candidates.push_back(read_last[g].entry);
+    end
+    if (candidates.size() == 0) begin
+      return;
+    end
+    entry = candidates[$urandom_range(candidates.size()-1)];
+    if (!link_known[g][entry]) begin
+      return;
+    end
+    sw_valid[g] = 1'b1;
+    sw_entry[g] = ENTRY_W'(entry);
+    sw_next[g]  = ENTRY_W'($urandom_range(GROUP_ENTRIES - 1));
+  endtask
+
   // Drive one group's link reads
   task automatic drive_reads(input int g);
     int entry;
@@ -343,6 +443,8 @@ module tb_bucket;
         start_follow(g, read_due[g], 1'b1);
       end
     end
+
+    drive_clash_read(g);
 
     if (!read_active[g][PF] && chance(30)) begin
       entry = pick_read_entry(g);
@@ -444,6 +546,7 @@ module tb_bucket;
       read_now[g].entry = pf_target[g];
       read_now[g].next = link_value[g][pf_target[g]];
       read_active[g][PF] = 1'b0;
+      count_clash(g, pf_target[g]);
       if (pf_follow[g]) begin
         follows_taken++;
       end
@@ -471,16 +574,61 @@ module tb_bucket;
       read_now[g].entry = int'(wk_entry[g]);
       read_now[g].next = link_value[g][wk_entry[g]];
       read_active[g][WK] = 1'b0;
+      count_clash(g, int'(wk_entry[g]));
     end else if (wk_valid[g]) begin
       read_wait[g][WK]++;
     end
     if ((read_wait[g][PF] > 1) || (read_wait[g][WK] > 1)) begin
       report($sformatf("group %0d read waited past one cycle", g));
     end
+    take_writes(g);
+  endtask
+
+  // Count a granted read that meets a write of its word
+  task automatic count_clash(input int g, input int entry);
+    if (append_due[g].valid && (append_due[g].entry == entry)) begin
+      same_append++;
+    end
+    if (sw_valid[g] && sw_ready[g] && (int'(sw_entry[g]) == entry)) begin
+      same_splice++;
+    end
+    if (write_last[g].valid && (write_last[g].entry == entry)) begin
+      if (write_last[g].splice) begin
+        after_splice++;
+      end else begin
+        after_append++;
+      end
+    end
+  endtask
+
+  // Apply this cycle's link write after the reads, which get the old word
+  task automatic take_writes(input int g);
+    link_write_t write_now;
+    write_now = append_due[g];
     if (sw_valid[g] && sw_ready[g]) begin
-      model_link(g, int'(sw_entry[g]), sw_next[g]);
+      if (append_due[g].valid) begin
+        report($sformatf("group %0d splice write taken beside an append link write", g));
+        model_link(g, append_due[g].entry, append_due[g].next);
+      end
+      write_now.valid  = 1'b1;
+      write_now.splice = 1'b1;
+      write_now.entry  = int'(sw_entry[g]);
+      write_now.next   = sw_next[g];
       splices_taken++;
     end
+    if (write_now.valid) begin
+      if (read_last[g].valid && (read_last[g].entry == write_now.entry)) begin
+        if (write_now.splice) begin
+          before_splice++;
+        end else begin
+          before_append++;
+        end
+      end
+      model_link(g, write_now.entry, write_now.next);
+    end
+    write_last[g] = write_now;
+    append_due[g] = append_new[g];
+    append_new[g] = '{default: 0};
   endtask
 
   // Release a taken splice and a follow before the next drive
@@ -502,8 +650,9 @@ module tb_bucket;
       pf_expect[g] = read_due[g].valid && read_due[g].prefetch && read_due[g].performed;
       if (traffic) begin
         drive_op(g);
-        drive_splice(g);
         drive_reads(g);
+        drive_clash_splice(g);
+        drive_splice(g);
       end else begin
         op_valid[g] = 1'b0;
       end
@@ -751,6 +900,12 @@ module tb_bucket;
     failed = 0;
     errors = 0;
     cycle = 0;
+    same_splice = 0;
+    same_append = 0;
+    after_splice = 0;
+    after_append = 0;
+    before_splice = 0;
+    before_append = 0;
     op_percent = 80;
     idle_inputs();
     model_reset();
@@ -796,10 +951,22 @@ module tb_bucket;
              follows_taken, late_follows_taken, late_follows_after_walk);
     $display("tb_bucket: %0d follows retried late, %0d follows not granted", follows_retried,
              follows_dropped);
+    $display("tb_bucket: reads granted with a write of their word: %0d splice, %0d append",
+             same_splice, same_append);
+    $display("tb_bucket: reads granted a cycle after a write of their word: %0d splice, %0d append",
+             after_splice, after_append);
+    $display(
+        "tb_bucket: reads granted a cycle before a write of their word: %0d splice, %0d append",
+        before_splice, before_append);
     if ((decides_checked < 1000) || (reads_checked < 1000) || (splices_taken < 100) ||
         (follows_taken < 100) || (late_follows_after_walk < 100) ||
         (late_follows_taken - late_follows_after_walk < 100)) begin
       report("random streams too thin");
+    end
+    if ((same_splice < CLASH_MIN) || (same_append < CLASH_MIN) || (after_splice < CLASH_MIN) ||
+        (after_append < CLASH_MIN) || (before_splice < CLASH_MIN) || (before_append < CLASH_MIN))
+    begin
+      report("too few reads meet a write of their word");
     end
     finish_test("random streams");
 
