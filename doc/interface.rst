@@ -6,7 +6,8 @@ them through the trigger latency, and sends the hits of every triggered
 window as one event on a 64b/66b lane. This document specifies what you see
 at the ports of ``tgr_top`` and in its registers, closely enough to predict
 every output of the instance from its inputs. Widths and constants named here
-are those of ``rtl/tgr_pkg.sv``.
+are those of ``rtl/tgr_pkg.sv``. The last part specifies ``tgr_quad``, which
+joins four instances to the chip's lanes.
 
 Clocking and cycles
 -------------------
@@ -38,6 +39,8 @@ o_pslverr
 o_lane_valid           out    1       block offered
 o_lane_block           out    66      block, bit 0 sent first
 i_lane_ready           in     1       serializer takes the block
+i_lane_raw             in     1       raw lane mode requested
+o_lane_raw             out    1       raw lane mode in force
 =====================  =====  ======  =======================================
 
 The APB ports are ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[11:0]``,
@@ -331,6 +334,58 @@ only between events, so an event that has started is finished first, and
 mode is an idle, so that the receiver's descrambler resynchronizes before
 event data.
 
+Raw mode
+~~~~~~~~
+
+Raw mode hands the frames to a chip block that scrambles and paces them
+itself. ``i_lane_raw`` requests it and ``o_lane_raw`` shows the mode in
+force (``STATUS.RAW``). While ``o_lane_raw`` is high, every block offered is
+raw: it carries the same headers, data blocks, trailers and service blocks
+as in normal mode, with the sync header as usual and the payload
+unscrambled, and the scrambler does not advance. The lane sends no idles in
+raw mode and is not paced. It may offer a block in any cycle, including the
+cycle after a block was taken, and ``o_lane_valid`` is low while nothing
+waits. An offered block is held unchanged until taken, as in normal mode.
+
+The block choice in raw mode is:
+
+1. a pending service frame, if no event is open and either no event word is
+   waiting or at least 31 blocks have been taken since the previous service
+   frame;
+2. the next event word;
+3. nothing.
+
+Unlike normal mode, a service frame is therefore never sent inside an
+event. The spacing counts raw blocks taken.
+
+``o_lane_raw`` changes only between frames, in a cycle in which no event is
+open (before any header, or after a trailer or a service block) and no
+block is offered. It follows a changed request at the first such point, and
+at the latest ``BLOCK_CYCLES`` cycles after the request changed or after the
+last block of the open event was taken, whichever is later, provided every
+block offered meanwhile is taken at once. The raw request wins over PRBS
+mode: while ``i_lane_raw`` is high no PRBS block is offered, the lane goes
+from PRBS to raw mode at its next block choice without an idle, and
+``STATUS.PRBS`` is clear. The first block after leaving raw mode is an idle,
+scrambled with the state that the scrambler held before raw mode, and the
+lane then resumes the block timing above, with a new block no earlier than
+six cycles after the last raw block was taken. If ``LANE_CTRL.PRBS`` is set,
+PRBS blocks follow that idle.
+
+While ``i_rst_n`` is low, ``o_lane_raw`` takes the value of ``i_lane_raw``
+with one cycle of delay, so the lane starts in the requested mode when the
+reset ends. A lane that leaves the core reset in raw mode sends no idle
+first.
+
+With ``LANE_CTRL.MONITOR`` set, the monitor frames keep their rate in time
+in raw mode. MON_PERIOD then counts slots of ``BLOCK_CYCLES`` cycles, one
+slot ending every six cycles while the level is high, whether a block is
+taken or not. In normal and PRBS mode a slot is a block taken, as below. The
+count carries across mode changes.
+
+With ``i_lane_raw`` low throughout, the instance behaves exactly as without
+raw mode.
+
 Registers
 ---------
 
@@ -347,14 +402,15 @@ Address  Name            Type  Reset        Meaning
 0x004    STATUS          RO    0            ``[0]`` SYNCED, ``[1]`` FLIST_ERR
                                             (a free list was cut; cleared by
                                             COUNTER_CLEAR and by
-                                            ``i_presetn``), ``[2]`` PRBS
+                                            ``i_presetn``), ``[2]`` PRBS,
+                                            ``[3]`` RAW (``o_lane_raw``)
 0x008    LATENCY         RW    500          16 to 500
 0x00C    WINDOW          RW    4            1 to 4
 0x010    CAL_DELAY       RW    100          1 to 511
 0x014    CAL_TAG         RW    0            0 to 31
 0x018    LANE_CTRL       RW    0            ``[0]`` PRBS, ``[1]`` MONITOR;
                                             other bits must be 0
-0x01C    MON_PERIOD      RW    1024         32 to 65535 blocks between
+0x01C    MON_PERIOD      RW    1024         32 to 65535 slots between
                                             monitor frames
 0x020    READBACK        WO    -            queue a readback frame of the
                                             register at the written address
@@ -393,7 +449,7 @@ frame with that address and the register's value in the cycle of the write.
 The queue holds four frames. A READBACK write with an unmapped or write-only
 address, or while the queue is full, answers ``o_pslverr`` and queues
 nothing. With ``LANE_CTRL.MONITOR`` set, a monitor frame is queued every
-MON_PERIOD blocks taken, cycling through the counters from LOST_HITS to
+MON_PERIOD slots (blocks taken, or six-cycle slots in raw mode), cycling through the counters from LOST_HITS to
 SCRUBBED. A monitor frame that finds the queue full is skipped and the next
 one moves on to the following counter.
 
@@ -481,7 +537,562 @@ core keeps running on its active LATENCY and WINDOW until the next BCR.
 
 No port accepts a transfer while the logic behind it is in reset:
 ``o_cg_ready`` is low and strobes are ignored while ``i_rst_n`` is low,
-``o_lane_valid`` is low, and ``o_pready`` is low while ``i_presetn`` is low.
+``o_lane_valid`` is low (``o_lane_raw`` follows ``i_lane_raw``), and ``o_pready`` is low while ``i_presetn`` is low.
 A record or strobe offered in the first cycle after ``i_rst_n`` rises is taken
 normally, and so is an APB transfer in the first cycle after ``i_presetn``
 rises. Nothing relies on RAM contents after either reset.
+
+Chip readout core (tgr_quad)
+============================
+
+``tgr_quad`` joins four instances of ``tgr_top`` to the chip's four lanes
+through ``tgr_agg``. In independent mode lane ``k`` carries the blocks of
+instance ``k`` as a released instance sends them. In bonded mode the frames
+of the four instances are merged into one stream that ``tgr_agg`` scrambles
+and stripes over one, two or four lanes (``N``), for the outer layers where
+one lane per instance would be mostly idle. The constants named here are
+those of ``rtl/tgr_agg_pkg.sv``.
+
+Chip ports
+----------
+
+=====================  =====  ======  =======================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  =======================================
+i_clk                  in     1       clock
+i_rst_n                in     4       core reset of each instance, also
+                                      clearing the source FIFO of that
+                                      instance in ``tgr_agg``
+i_agg_rst_n            in     1       core reset of ``tgr_agg``
+i_presetn              in     1       reset of all five register files
+i_cg_valid             in     4x8     column groups of each instance
+o_cg_ready             out    4x8     column groups of each instance
+i_cg_record            in     4x8x62  column groups of each instance
+i_fc_strobe            in     1       fast command, given to the four
+i_fc_cmd               in     3       instances in the same cycle
+i_fc_tag               in     5
+i_psel .. i_pprot      in             APB4 slave requests, ``i_paddr[14:0]``
+o_pready, o_prdata,    out            APB4 slave responses
+o_pslverr
+o_lane_valid           out    4       block offered on each lane
+o_lane_block           out    4x66    block, bit 0 sent first
+i_lane_ready           in     4       serializer takes the block
+=====================  =====  ======  =======================================
+
+Every port of an instance behaves as specified above for ``tgr_top``. The
+raw request of every instance is the one output ``o_raw_req`` of
+``tgr_agg``, and ``tgr_agg`` sees the four levels ``o_lane_raw``.
+
+Address map
+~~~~~~~~~~~
+
+``i_paddr[14:12]`` selects a register file and ``i_paddr[11:0]`` is the
+address inside it.
+
+==========  ===============  =================================================
+Select      Byte offsets     Register file
+==========  ===============  =================================================
+0 to 3      0x0000 - 0x3FFF  instance 0 to 3, as in Registers above
+4           0x4000 - 0x4FFF  ``tgr_agg``, see below
+5 to 7      0x5000 - 0x7FFF  none: ``o_pslverr``, no state changes
+==========  ===============  =================================================
+
+Transfers complete with no wait states. ``o_pready`` is low while
+``i_presetn`` is low.
+
+Lane blocks
+-----------
+
+Every lane obeys the block timing of the instance lane in every mode: a new
+block is offered no earlier than ``BLOCK_CYCLES`` (6) cycles after the
+previous block on that lane was taken, and it is held unchanged until taken.
+A lane that is off offers nothing.
+
+Block types
+~~~~~~~~~~~
+
+``tgr_agg`` adds two control block types and a source field.
+
+=========  =====  ===========================================================
+Block      Type   Fields of ``P``
+=========  =====  ===========================================================
+Marker     0x2D   ``[9:8]`` lane number, ``[11:10]`` lanes code (0 for
+                  ``N`` = 1, 1 for 2, 2 for 4), ``[12]`` last, ``[31:16]``
+                  marker count, ``[63:32]`` 0xA6C35A93, other bits zero
+Abort      0x55   ``[9:8]`` source, ``[11:10]`` reason (1 protocol error,
+                  2 core reset of the source), other bits zero
+=========  =====  ===========================================================
+
+In bonded mode every header carries its source (instance 0 to 3) in
+``P[51:50]`` and every service block in ``P[15:14]``, bits that the instance
+leaves zero. Data blocks and trailers carry no source. An abort closes the
+frame it follows, and a receiver discards that frame. The top six bits of
+the marker pattern are not all zero, so an idle whose first 58 bits were
+descrambled with a wrong history (its top six bits stay right) is never
+taken for a marker.
+
+Lane scramblers
+~~~~~~~~~~~~~~~
+
+Each lane has its own scrambler (x^58 + x^39 + 1, ``P[0]`` first) whose
+state is always the last 58 payload bits sent on that lane, whatever was
+sent. Blocks that the lane scrambles itself are its output. Blocks of an
+instance in independent mode, already scrambled by the instance, and PRBS
+blocks are sent unchanged and shifted through the state. A mode change never
+reloads the state. A core reset of ``tgr_agg`` sets it to all ones. A
+receiver whose descrambler runs on every received payload therefore follows
+every mode change without resynchronizing.
+
+Independent mode
+----------------
+
+Lane ``k`` carries the blocks of instance ``k`` unchanged through one
+register stage, scrambled and paced by the instance, and all four lanes are
+on. The stage takes a block only when the lane may offer it within the block
+timing, so the instance can see its ready low for a few cycles more than
+with a released instance. ``STATUS.BONDED`` is clear.
+
+Two exceptions apply after bonded mode or a core reset of ``tgr_agg``. A raw
+block bound for an independent lane is scrambled by the lane scrambler (this
+happens only in the recovery after a core reset of ``tgr_agg``). And before
+lane ``k`` sends a block of instance ``k`` unchanged, it sends a *handover
+marker* when the previous block on the lane was neither a block of instance
+``k`` sent unchanged nor a marker with last set. A handover marker is a
+marker alone on its lane, with lane number ``k``, lanes code 2, last set, and
+the count that the next marker round will carry. It is not a marker round
+and is not counted in MARKER_ROUNDS. The instance block waits behind it.
+
+The first block of an instance after raw mode is an idle scrambled with the
+instance's own history, which is not the lane's history whenever the lane
+has sent other blocks in between. Its first 58 payload bits may then be
+descrambled wrongly. The last marker round or the handover marker in front
+of it tells the receiver to discard it (see Receiver).
+
+Bonded mode
+-----------
+
+Rounds
+~~~~~~
+
+With ``N`` lanes, lanes 0 to ``N - 1`` are on and send in rounds, and lanes
+``N`` to 3 are off. A round is one block on each active lane, all offered in
+the same cycle. A round is offered as soon as every active lane may offer a
+new block under the block timing, so one lane that is not taking blocks
+stops all of them. A round is offered whenever the lanes can take it, as an
+idle round when nothing waits.
+
+A round is one of:
+
+============  ================================================================
+Round         Contents
+============  ================================================================
+Frame round   blocks of the merged stream on lanes 0 upward, idles above
+Marker round  a marker on every active lane, all with the same count, lanes
+              code and last bit
+PRBS round    a PRBS-31 data block on every active lane
+Idle round    an idle on every lane concerned
+============  ================================================================
+
+Striping rule: the blocks of the merged stream fill each frame round in lane
+order, lane 0 first. If fewer than ``N`` blocks are available when the round
+is offered, the remaining lanes of that round carry idles, so the idles of a
+frame round are only on its highest lanes. An idle round is a frame round
+with no block. A frame that runs dry in mid-frame continues in a later
+round, with idles in between.
+
+Markers
+~~~~~~~
+
+A marker round is offered in the first round of bonded mode, in the first
+round after a change of ``N``, and whenever AM_PERIOD - 1 rounds of every
+kind have been offered since the previous marker round. AM_PERIOD is read
+in each round, so a value written below the current count takes effect in
+the next round. Bonded mode ends with a marker round whose markers have last
+set (a last marker round). The marker count is the number of marker rounds
+offered since the core reset of ``tgr_agg`` before this one, modulo 65536,
+so the first after that reset carries 0. Last marker rounds are counted,
+handover markers are not. In a marker round of ``N`` lanes every lane
+carries its own number and the lanes code of ``N``.
+
+Lanes that come on
+~~~~~~~~~~~~~~~~~~
+
+A lane that was off sends one idle round, an idle on each lane that comes
+on, before its first marker round. When ``N`` grows, these idles go in the
+last marker round of the old ``N``. After a core reset of ``tgr_agg`` every
+lane sends one idle round before anything else.
+
+Bonded PRBS mode
+~~~~~~~~~~~~~~~~
+
+With ``MODE.PRBS`` set, every round that is not a marker round is a PRBS
+round. Each lane has its own PRBS-31 generator, as in the instance PRBS mode
+(``x[n] = x[n-31] ^ x[n-28]``, ``P[0]`` first, all ones on entry). It
+advances only in PRBS rounds, so marker rounds keep their schedule during
+PRBS mode without breaking the sequence. PRBS blocks are not scrambled. The
+mode starts at a frame boundary of the merged stream, after every block of
+the open frame has been sent, and frames wait in their FIFOs meanwhile. It
+ends at the next round, and the PRBS off step ends with the first frame or
+idle round after it, so at least one such round separates two PRBS runs.
+
+Sources and frames
+------------------
+
+Routing
+~~~~~~~
+
+``tgr_agg`` routes each block of instance ``k`` by the level ``o_lane_raw``
+of that instance in the cycle of the transfer, never by the MODE register.
+
+=============================  ==========================================
+Block and phase                Route
+=============================  ==========================================
+Raw, bonded mode, and while    source FIFO ``k``
+bonding is entered
+Raw, recovery toward           independent lane ``k``, scrambled by the
+independent mode               lane
+Scrambled, independent mode    independent lane ``k``, unchanged
+and while bonding is entered
+Scrambled, bonded mode and     waits with ready low
+while it is left or resized
+Scrambled, recovery            taken and dropped
+=============================  ==========================================
+
+Source FIFO
+~~~~~~~~~~~
+
+Each source FIFO holds SRC_DEPTH (32) blocks and checks the frames as it
+writes them. A header opens an event frame and a trailer closes it, and a
+service block is a frame of one block. An idle from a raw source is dropped
+without error. These are protocol errors:
+
+- a data block or trailer outside a frame;
+- a header or a service block inside a frame;
+- any control type other than idle, header, trailer and service.
+
+The block in error is dropped and counted in PROTO_ERRORS of its source.
+When it breaks an open frame, an abort with reason 1 is written in its place
+and closes that frame. A conforming instance never causes a protocol error.
+
+A frame is *ready* when the whole frame is in the FIFO, or when at least
+START_LEVEL blocks of it are. A long frame thus starts before its end is
+written, and it streams cut-through.
+
+Merge
+~~~~~
+
+The next frame is chosen round robin among the sources with a ready frame,
+starting after the source chosen last. When no frame is ready but a source
+holds part of a frame, that source is chosen in the same way, so the lanes
+never idle while a block waits. A frame streams at up to one block a cycle
+until its trailer, service block or abort. Frames are never interleaved, and
+every frame of a source keeps its order. FRAMES of a source counts its
+frames whose last block has entered a round, those closed by an abort
+included.
+
+Core reset of an instance
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core reset of instance ``k`` clears source FIFO ``k``. When a frame of
+that source has started on the lanes, an abort with reason 2 closes it,
+ahead of any later frame of the source. A frame that had not started is
+removed without a trace. The other sources are not affected. While the
+instance is in core reset its level equals its request, so it never holds
+up a mode change.
+
+Mode changes
+------------
+
+The mode in force changes in steps toward the mode held by MODE. When no
+step is running and the mode in force differs from MODE, the first step
+that applies starts:
+
+===========  ========================================  =======================
+Step         Applies when                              Ends with
+===========  ========================================  =======================
+PRBS off     PRBS in force and MODE asks for no PRBS,  the first frame or
+             another ``N`` or independent mode         idle round after PRBS
+Leave        bonded in force, MODE independent         last marker round
+Resize       bonded in force, another ``N``            marker round of the
+                                                       new ``N``
+Enter        independent in force, MODE bonded         first marker round
+PRBS on      bonded at MODE's ``N``, MODE asks for     first PRBS round
+             PRBS
+===========  ========================================  =======================
+
+A step reads MODE in the cycle it starts, so a MODE write that completes in
+that cycle or later, during the step, is applied when the step ends.
+``STATUS.CHANGE`` is set while a step runs, and the other STATUS fields show
+the mode in force.
+
+Enter
+   The raw request of all four instances is set. Each lane keeps carrying
+   its instance's scrambled blocks until that instance's level shows raw,
+   and raw blocks queue in the source FIFOs. When all four levels show raw
+   and no independent lane has a block left to send, bonded mode starts
+   with a marker round on lanes 0 to ``N - 1``, and lanes ``N`` to 3 go off.
+
+Leave
+   The raw request is cleared. Raw blocks already queued, and the raw rest
+   of each instance's open frame, drain on the bonded lanes. An instance's
+   first scrambled block waits. When every level shows scrambled, every
+   source FIFO is empty and no frame is open in the merged stream, the last
+   marker round is sent and from the next block each lane carries its own
+   instance's blocks.
+
+Resize
+   At the next frame boundary of the merged stream, after the open frame
+   has been sent, a last marker round for the old ``N`` is sent, then a
+   marker round for the new ``N``. Lanes that go off send nothing after the
+   last marker round. Frames keep queuing in the FIFOs meanwhile.
+
+PRBS on and off
+   As in Bonded PRBS mode above.
+
+Core reset of tgr_agg
+---------------------
+
+While ``i_agg_rst_n`` is low, no source transfer is accepted, no lane
+offers a block and the raw request is set. Blocks inside ``tgr_agg`` are
+lost, and the marker count restarts at 0. The register files are kept.
+After the reset:
+
+1. Every lane sends one idle round, scrambled from the all-ones state. The
+   mode in force is independent with all four lanes on, and a recovery step
+   runs (``STATUS.CHANGE`` set).
+2. The raw request stays set until every level shows raw. Scrambled blocks
+   that arrive before their instance's level shows raw are taken and
+   dropped, so the rest of a frame that the instance was sending scrambled
+   is lost. Raw blocks go to the source FIFOs when MODE.BONDED was set in
+   the first cycle after the reset, and to the independent lanes, scrambled
+   there, when it was clear.
+3. Toward bonded mode, the recovery ends as Enter does, with the marker
+   round of count 0, at the ``N`` that MODE held in the first cycle after
+   the reset. Toward independent mode, the raw
+   request is then cleared, each instance finishes its raw frame, and each
+   lane sends a handover marker before the first scrambled block of its
+   instance. The recovery ends when every level shows scrambled.
+4. Further steps run toward MODE as usual.
+
+A source FIFO starts with no frame open, so the raw rest of a frame cut by
+the reset is a protocol error toward bonded mode. Toward independent mode it
+is sent on its lane, where the receiver drops it as blocks outside a frame.
+The receiver must be restarted with every core reset of ``tgr_agg``,
+because the first block of each lane after it is descrambled with a lost
+history and cannot be recognized in the lane. The testbench tells its
+receiver model of the reset. A frame that was open at the receiver when it
+restarts is cut, and the receiver discards it.
+
+Registers of tgr_agg
+--------------------
+
+The register rules of the instance apply: 32-bit registers at word
+addresses, ``o_pslverr`` with no change for an unmapped address, a write to
+a read-only register, a write with ``i_pstrb`` other than ``4'b1111`` and an
+out-of-range value, write-only registers read as 0, counters of 32 bits that
+saturate, and COUNTER_CLEAR winning over increments in the same cycle.
+
+=======  ================  ====  ===========  =================================
+Address  Name              Type  Reset        Meaning
+=======  ================  ====  ===========  =================================
+0x000    ID                RO    0x54475241   identification
+0x004    STATUS            RO    see text     ``[0]`` BONDED, ``[2:1]``
+                                              LANES, ``[3]`` CHANGE, ``[7:4]``
+                                              RAW, ``[11:8]`` LANE_ON,
+                                              ``[12]`` PRBS
+0x008    MODE              RW    0            ``[0]`` BONDED, ``[2:1]`` LANES
+                                              (0 to 2), ``[3]`` PRBS; PRBS
+                                              needs BONDED; other bits must
+                                              be 0
+0x00C    AM_PERIOD         RW    1024         16 to 65535 rounds between
+                                              marker rounds
+0x010    START_LEVEL       RW    8            1 to 32 blocks
+0x024    COUNTER_CLEAR     WO    -            writing 1 clears every counter;
+                                              other values are out of range
+0x040    FRAMES0..3        RO    0            frames of source 0 to 3 sent on
+                                              the bonded lanes, at 0x040,
+                                              0x044, 0x048, 0x04C
+0x050    PROTO_ERRORS0..3  RO    0            protocol errors of source 0 to
+                                              3, at 0x050 to 0x05C
+0x060    ABORTS            RO    0            abort blocks sent
+0x064    MARKER_ROUNDS     RO    0            marker rounds sent
+0x068    SCRUBBED          RO    0            configuration copies repaired
+=======  ================  ====  ===========  =================================
+
+STATUS shows the mode in force: BONDED, LANES (the lanes code of ``N``, 0 in
+independent mode), PRBS, and LANE_ON with one bit per lane that is on
+(``4'b1111`` in independent mode). CHANGE is set while a step or the
+recovery runs. RAW shows the four levels ``o_lane_raw``. After a core reset
+of ``tgr_agg`` STATUS reads BONDED clear, LANE_ON ``4'b1111`` and CHANGE
+set.
+
+MODE, AM_PERIOD and START_LEVEL are each held in three copies that are
+voted and rewritten from the vote every cycle. A repaired copy is counted in
+SCRUBBED.
+
+Receiver
+--------
+
+This is how a receiver of the four lanes recovers the frames of each
+instance. The testbench's receiver model follows it. Lanes may reach the
+receiver with a skew of up to MAX_SKEW (7) blocks between any two lanes.
+
+Descrambling
+~~~~~~~~~~~~
+
+Each lane has a descrambler that runs on every received payload and whose
+state is the last 58 payload bits received on that lane. A PRBS block is
+checked as received and also shifted through the descrambler.
+
+Lane states
+~~~~~~~~~~~
+
+Each lane is either *independent* or a *member* of the bonded group, and an
+independent lane may be *awaiting resynchronization*. After a restart every
+lane is independent and awaiting resynchronization, and no frame is open. A
+lane awaiting resynchronization discards its next block unless that block is
+a marker, and stops awaiting either way. A block is a marker only when its
+type is 0x2D, its pattern is 0xA6C35A93 and bits ``[15:13]`` are zero.
+
+Independent lane
+~~~~~~~~~~~~~~~~
+
+Lane ``k`` is decoded as the lane of a single instance ``k`` (events with
+idles and service frames between their blocks, PRBS mode and its exit idle,
+the first block after a core reset of the instance). Data blocks and
+trailers outside an event are dropped. A marker with last clear makes the
+lane a member of a bonded group of ``N`` lanes given by its lanes code. A
+marker with last set (a handover marker) makes the lane await
+resynchronization.
+
+Alignment
+~~~~~~~~~
+
+The receiver holds the blocks of each member lane in a queue of at least
+2 x MAX_SKEW + 1 blocks. The group starts when lanes 0 to ``N - 1`` all
+show a marker of the same count, and those markers form one round. From
+there the receiver reads one block from each member lane per round, lane 0
+first. Every later marker round must show markers on all ``N`` lanes in the
+same round, with the same count, one more than the previous marker round
+(modulo 65536); anything else is an error.
+
+Rounds
+~~~~~~
+
+- A marker round with last clear is dropped.
+- A marker round with last set ends the group. Each member lane then looks
+  at its next block. If that is a marker with last clear, the lane joins the
+  new group. Otherwise the lane becomes independent, awaiting
+  resynchronization, and its next block (its instance's first idle) is
+  discarded by that rule.
+- A PRBS round is a round whose lane 0 carries a data block while no frame
+  is open in the merged stream. Every member block is then checked against
+  its lane's PRBS-31 generator, which restarts from all ones at the first
+  PRBS round after a frame or idle round and does not advance in marker
+  rounds.
+- Any other round is a frame round. Its blocks, lane 0 first, continue the
+  merged stream, and idles are dropped. A frame block above an idle in the
+  same round breaks the striping rule and is an error.
+
+Merged stream
+~~~~~~~~~~~~~
+
+- A header opens a frame of the source in ``P[51:50]``.
+- Data blocks belong to the open frame.
+- A trailer closes it, and the frame is delivered to its source.
+- A service block is a frame of its own, delivered to the source in
+  ``P[15:14]``.
+- An abort closes the open frame, which is discarded. Its source field
+  names the source of that frame.
+
+A header while a frame is open, a data block, trailer or abort outside a
+frame, and an unknown control type are errors of the design. Before a frame
+is compared with the blocks of its instance, the source field is cleared to
+zero. The frames of each source must arrive in the order of that
+instance, each exactly once, and with the same blocks that the instance
+sent in raw mode.
+
+Errors and limits
+-----------------
+
+=========================================  ===================================
+Case                                       Outcome
+=========================================  ===================================
+A lane stalled                             bonded: rounds wait, the FIFOs
+                                           fill, instances see ready low and
+                                           their events wait, then triggers
+                                           are skipped by the instance rules;
+                                           nothing is lost inside
+                                           ``tgr_agg``. Independent: only
+                                           that instance waits.
+Protocol error from a source               block dropped, PROTO_ERRORS; an
+                                           open frame is closed with an abort
+                                           (reason 1)
+Core reset of an instance in mid-frame     its FIFO cleared; a frame of it
+                                           already started on the lanes is
+                                           closed with an abort (reason 2);
+                                           other sources unaffected
+Core reset of ``tgr_agg`` alone            see Core reset of tgr_agg
+An instance held in core reset during      its level equals the request, so
+a change                                   the change completes for the
+                                           others
+An instance in PRBS mode during a change   the raw request wins, so the
+                                           change completes
+Frame longer than the source FIFO          starts at START_LEVEL and streams
+                                           cut-through
+Lane skew above MAX_SKEW blocks            outside the specification
+Raw block bound for an independent lane    cannot happen under the levels;
+outside the recovery, scrambled block      asserted
+bound for a source FIFO
+=========================================  ===================================
+
+Where requests meet
+-------------------
+
+=========================================  ===================================
+Requests                                   Outcome
+=========================================  ===================================
+MODE write while a step runs               applied by the steps after it;
+                                           STATUS shows the mode in force
+MODE write completing in the cycle a step  the step uses the old MODE
+starts
+MODE write during the recovery             the recovery routes raw blocks by
+                                           MODE.BONDED of its first cycle;
+                                           later steps follow the new MODE
+Periodic marker round due in the round of  one marker round, the forced one
+a forced or last marker round
+AM_PERIOD written below the rounds since   the next round is a marker round
+the last marker round
+Instance reset in the cycle its frame's    the pop counts, the frame has
+first block leaves its FIFO                started, and an abort follows it
+``i_presetn`` while bonded                 MODE returns to 0 and a Leave step
+                                           runs; the lanes keep running
+COUNTER_CLEAR and an increment in one      counter reads 0 after the cycle
+cycle
+APB select 5 to 7                          ``o_pslverr``, nothing changes
+=========================================  ===================================
+
+Targets
+-------
+
+These are the project's targets for ``tgr_quad``. They are measured by the
+tests of the ``tgr_quad`` testbench, and no result is recorded here yet.
+
+- Every frame of every source appears exactly once in the merged stream, in
+  its source's order, unchanged except the source field, and frames are
+  never interleaved. Independent mode is bit-exact with four released
+  instances.
+- An instance in raw mode keeps its own figure: on an idle instance its
+  header is taken at its own port within 120 cycles of the trigger strobe.
+- On an idle chip, at ``N`` = 1, 2 and 4, the first header of a trigger is
+  taken on a lane within 120 cycles of the trigger strobe, and each later
+  header of that trigger within 120 cycles plus the block slots of the
+  frames sent ahead of it.
+- While a ready frame waits, at least 95 % of the bonded block slots that
+  are not markers carry frame blocks.
+- With every source always holding a ready frame, each source gets a
+  quarter of the frames, within one.
+- At one trigger per 20 crossings, LATENCY 500, WINDOW 4 and monitor frames
+  off, with 3, 6 and 12 hits per crossing per instance at ``N`` = 1, 2 and 4,
+  no trigger is skipped or lost and no record is lost over 20,000 crossings
+  on each of three seeds.

@@ -34,6 +34,7 @@
 #define TGR_STATUS_SYNCED     (1u << 0)
 #define TGR_STATUS_FLIST_ERR  (1u << 1)
 #define TGR_STATUS_PRBS       (1u << 2)
+#define TGR_STATUS_RAW        (1u << 3)
 
 /* LANE_CTRL bits */
 #define TGR_LANE_CTRL_PRBS     (1u << 0)
@@ -72,5 +73,67 @@
 /* Service frame kinds */
 #define TGR_SVC_READBACK  0x01u
 #define TGR_SVC_MONITOR   0x02u
+
+/* tgr_quad address map */
+#define TGR_QUAD_SELECT_SHIFT  12u
+#define TGR_QUAD_INSTANCE(k)   ((uint32_t)(k) << TGR_QUAD_SELECT_SHIFT)
+#define TGR_QUAD_AGG           (4u << TGR_QUAD_SELECT_SHIFT)
+
+/* tgr_agg register offsets */
+#define TGR_AGG_ID              0x000u
+#define TGR_AGG_STATUS          0x004u
+#define TGR_AGG_MODE            0x008u
+#define TGR_AGG_AM_PERIOD       0x00Cu
+#define TGR_AGG_START_LEVEL     0x010u
+#define TGR_AGG_COUNTER_CLEAR   0x024u
+#define TGR_AGG_FRAMES(s)       (0x040u + 4u * (uint32_t)(s))
+#define TGR_AGG_PROTO_ERRORS(s) (0x050u + 4u * (uint32_t)(s))
+#define TGR_AGG_ABORTS          0x060u
+#define TGR_AGG_MARKER_ROUNDS   0x064u
+#define TGR_AGG_SCRUBBED        0x068u
+
+/* tgr_agg identification value */
+#define TGR_AGG_ID_VALUE        0x54475241u
+
+/* tgr_agg STATUS fields */
+#define TGR_AGG_STATUS_BONDED        (1u << 0)
+#define TGR_AGG_STATUS_LANES_SHIFT   1u
+#define TGR_AGG_STATUS_LANES_MASK    (3u << 1)
+#define TGR_AGG_STATUS_CHANGE        (1u << 3)
+#define TGR_AGG_STATUS_RAW_SHIFT     4u
+#define TGR_AGG_STATUS_RAW_MASK      (0xFu << 4)
+#define TGR_AGG_STATUS_LANE_ON_SHIFT 8u
+#define TGR_AGG_STATUS_LANE_ON_MASK  (0xFu << 8)
+#define TGR_AGG_STATUS_PRBS          (1u << 12)
+
+/* tgr_agg MODE fields */
+#define TGR_AGG_MODE_BONDED       (1u << 0)
+#define TGR_AGG_MODE_LANES_SHIFT  1u
+#define TGR_AGG_MODE_LANES_MASK   (3u << 1)
+#define TGR_AGG_MODE_PRBS         (1u << 3)
+
+/* Lanes codes */
+#define TGR_AGG_LANES_1  0u
+#define TGR_AGG_LANES_2  1u
+#define TGR_AGG_LANES_4  2u
+
+/* tgr_agg value ranges and reset values */
+#define TGR_AGG_AM_PERIOD_MIN      16u
+#define TGR_AGG_AM_PERIOD_MAX      65535u
+#define TGR_AGG_AM_PERIOD_RESET    1024u
+#define TGR_AGG_START_LEVEL_MIN    1u
+#define TGR_AGG_START_LEVEL_MAX    32u
+#define TGR_AGG_START_LEVEL_RESET  8u
+
+/* Block types added by tgr_agg */
+#define TGR_BT_MARKER  0x2Du
+#define TGR_BT_ABORT   0x55u
+
+/* Marker pattern in P[63:32] */
+#define TGR_AGG_MARKER_PATTERN  0xA6C35A93u
+
+/* Abort reasons */
+#define TGR_AGG_ABORT_PROTOCOL      1u
+#define TGR_AGG_ABORT_SOURCE_RESET  2u
 
 #endif
