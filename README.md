@@ -28,8 +28,11 @@ identical instances.
 - Lateness judged at the port handshake, with stamps resolved across up to
   four BCR epochs.
 - Four buffer groups of 4,096 entries, each with its own linked free list,
-  prefetch pool and fresh pointer. A group allocates one entry a cycle and
-  takes back a whole list with one link write.
+  prefetch pool and fresh pointer. A group allocates one entry a cycle while
+  its fresh pointer or prefetch pool holds entries, and takes back a whole
+  list with one link write. While the walk reads the link port of the group
+  in every cycle, the pool refills from the linked free list at one entry
+  every second cycle.
 - A 512-crossing directory of per-group sublists with forwarding of
   back-to-back appends, and a SECDED-protected link RAM.
 - A 128-row held ring with reference counts for overlapping windows.
@@ -71,7 +74,8 @@ took 1,546 s on eight cores with `TGR_BUILD_JOBS=2`, while layout runs
 shared the machine.
 
 `make test` and `make regress` compile the C++ of each testbench on every
-core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. The tasks of the
+core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. They build in
+`build/test` unless `TGR_TEST_BUILD` names another folder. The tasks of the
 top-level testbench carry `/* verilator no_inline_task */`, so each is
 compiled as its own C++ function and the `tb_top` build is spread over the
 cores. Give a new test task the same pragma. A task that writes a design
