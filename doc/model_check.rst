@@ -59,8 +59,9 @@ specification. The rules that the models depend on are the following:
 Properties
 ----------
 
-Both models check the properties below. Prefetch order is checked in the
-cycle model only, because the message model has one read in flight.
+Both models check the properties below. Prefetch order and the request
+register are checked in the cycle model only, because the message model has
+one read in flight and decides its reads as they become possible.
 
 ==================  =========================================================
 Property            Check
@@ -77,6 +78,8 @@ Free list           head, tail, count and empty state match the entries
 Prefetch order      a read in flight holds list position 0 or 1, a read is
                     never issued to the tail, and each response names the
                     next entry of the list (invariant, error, assertion)
+Request register    the registered prefetch request equals the request
+                    rule applied to the present state (invariant)
 Data and order      a decided list has the head, tail and count of the
                     entries appended to that crossing, and a walk visits
                     exactly those entries in append order (assertions)
@@ -155,16 +158,19 @@ each cycle:
    decide result never waits.
 6. The response of the prefetch read granted two cycles earlier arrives. The
    old head joins the pool, and the head moves to the entry in the response.
-7. The pop is decided on the list after the response. With no read in
-   flight, a list of one entry goes to the pool and a longer list has its
-   head read. Every other read follows the latest prefetch response. With a
-   read granted in the previous cycle, the bucket follows the response of
-   that read, which its decoder has ready a cycle early. With only the read
-   answered in this cycle in flight, the bucket follows that response from
-   its response register, so the read names the new head. A read of list
-   position ``p``, where ``p`` is the number of reads still in flight, needs
-   at least ``p + 2`` entries in the list, and the pool count plus the reads
-   in flight must stay below ``POOL``.
+7. The prefetch asks for a link read when its request register is set. The
+   previous cycle set the register from the state it left, as ``tgr_alloc``
+   sets its ``o_pf_valid`` flop. A read of list position ``p``, where ``p``
+   is the number of reads in flight at the start of the cycle, needs at
+   least ``p + 2`` entries in the list, and the pool count plus the reads in
+   flight must stay below ``POOL``. With no read in flight the read names
+   the head, and every other read follows the latest prefetch response.
+   With a read granted in the previous cycle, the bucket follows the
+   response of that read, which its decoder has ready a cycle early. With
+   only the read answered in this cycle in flight, the bucket follows that
+   response from its response register, so the read names the new head.
+   Without a request, a list of one entry goes to the pool when no read is
+   left in flight after the response.
 8. The prefetch and the walk share the link read port. A read returns the old
    word when the word is written in the same cycle.
 9. The splice is decided after the pop. A splice that needs a link write is
@@ -182,16 +188,15 @@ Size                 Value  Note
 held rows, walks     1      the walk starts in the cycle after its decide
 ===================  =====  =================================================
 
-With a pool of two, a follow of a read granted in the previous cycle needs
-an empty pool after the response of its cycle. Such a follow is therefore
-never issued in a cycle where a response arrives, and three reads never run
-back to back. ``make model`` therefore also runs the model with a pool of
-three, where they do. That follow needs three entries in the list and a
-follow of the response register needs two, so with four entries a pool of
-three always has room for either, and only the run with a pool of two
-exercises the pool room of a follow. With five entries and a pool of three,
-a run of the model before the follow of the response register had explored
-more than 6.4 million states when it was stopped after 337 s.
+With a pool of two, a read issued while two reads are in flight would need
+the pool count plus two to stay below two, so three reads never run back to
+back. ``make model`` therefore also runs the model with a pool of three,
+where they do. A read needs two more list entries than there are reads in
+flight, and the entries being read are still in the list, so with four
+entries a pool of three always has room for the read. Only the run with a
+pool of two exercises the pool room of a read. With five entries and a pool
+of three, a run of the model before the follow of the response register had
+explored more than 6.4 million states when it was stopped after 337 s.
 
 The cycle model leaves out, in addition to the items of the message model,
 the walk credits: the walk advances in every cycle in which it gets the read
@@ -215,10 +220,6 @@ ways, and the model does not check the RTL timing in these cases:
   a response leaves one entry in the list, ``tgr_alloc`` moves that entry to
   the pool in the next cycle. The model moves it in the cycle of the
   response, so two entries can join the pool in one cycle.
-* ``tgr_alloc`` takes the pool room of a read from the registered pool
-  count, so a pool entry allocated in the same cycle does not make room. The
-  model counts the pool after the allocation and can issue a read a cycle
-  before ``tgr_alloc`` would.
 * ``tgr_alloc`` keeps a one-entry list while a splice write waits for the
   write port, so that ``o_sw_valid`` is not withdrawn. The model moves the
   entry to the pool and loads the waiting splice as the new list.
@@ -230,21 +231,22 @@ Results
 -------
 
 The runs below are from one ``make model`` with two verifier threads on a
-shared build machine, at a load average of 9 to 17 on eight cores. The
-whole target took 397 s and at most 230 MB of memory.
+build machine of eight cores, which synthesis and layout runs shared at the
+time. The whole target took 406 s and at most 230,708 kB of resident memory,
+as GNU ``time -v`` reported them.
 
 =========================  ==========  ============  ========  ======
 Check                      States      Rules fired   Time (s)  Result
 =========================  ==========  ============  ========  ======
 ``list_protocol``          2,472,314   9,611,914     102       pass
-``group_pipeline``         1,306,014   6,080,796     116       pass
-``group_pipeline_pool3``   1,308,478   6,109,138     127       pass
+``group_pipeline``         1,298,906   6,050,516     111       pass
+``group_pipeline_pool3``   1,308,478   6,109,138     132       pass
 =========================  ==========  ============  ========  ======
 
 The script also rebuilds each model with one design decision reversed (see
 below) in ``build/model`` and passes only if the verifier then finds the
-expected counterexample. In that run each variant stopped within two
-seconds, after 1,191 to 82,525 states. The exact count changes from run to
+expected counterexample. In that run each variant stopped within three
+seconds, after 5,947 to 78,092 states. The exact count changes from run to
 run because the two threads race.
 
 ==============================  ====================  ==========================
@@ -262,14 +264,16 @@ To confirm that the checks can fail, faults were also tried once by hand on
 scratch copies, outside the script. With the pending-write test removed from
 the prefetch, the message model reports a prefetch read of a link not yet
 written. With the decide no longer waiting for the append writes, the
-message model reports a free list that no longer matches its entries. With
-a follow that does not count the read in flight against the pool room, the
-cycle model with a pool of two reports a pool overflow. With a pool of
-three the same fault is not found, for the reason given under Cycle model.
-With a follow of the response register that ignores the pool room, the
-cycle model with a pool of two reports a pool overflow. With one that reads
-the old head instead of the entry in the response, it reports that the
-prefetch reads no longer follow the free list.
+message model reports a free list that no longer matches its entries. The
+faults of the cycle model were run on the model with the request register.
+With a request rule that does not count the reads in flight against the
+pool room, the cycle model with a pool of two reports a pool overflow. With
+a pool of three the same fault is not found after 1,308,478 states, for the
+reason given under Cycle model. With a follow of the response register that
+reads the old head instead of the entry in the response, the model reports
+that the prefetch reads no longer follow the free list. With the request
+register set before the splice of its cycle, it reports that the request no
+longer matches the list state.
 
 Counterexamples
 ---------------

@@ -106,6 +106,7 @@ var
   free_head: entry_t;
   free_tail: entry_t;
   free_count: count_t;
+  prefetch_valid: boolean;
   prefetch_recent: read_t;
   prefetch_due: read_t;
   splice_count: splice_count_t;
@@ -270,6 +271,31 @@ begin
   undefine stream[stream_count];
 end;
 
+-- Apply the prefetch request rule to the present state
+-- A read of list position p, where p is the number of reads in flight,
+-- needs p + 2 entries in the list, and the pool count plus the reads in
+-- flight must stay below POOL. The variant that reads the tail keeps two
+-- entries for the first read, which the one-entry move takes otherwise.
+
+function prefetch_rule(): boolean;
+var reads: 0..2;
+    need: 0..4;
+begin
+  reads := 0;
+  if prefetch_recent.valid then
+    reads := reads + 1;
+  end;
+  if prefetch_due.valid then
+    reads := reads + 1;
+  end;
+  if READ_SPARES_TAIL | reads = 0 then
+    need := reads + 2;
+  else
+    need := reads + 1;
+  end;
+  return !free_empty & free_count >= need & pool_count + reads < POOL;
+end;
+
 -- Count the closes that will still push a splice
 
 function splice_reserved(): 0..SPLICE_DEPTH + 3;
@@ -345,6 +371,7 @@ begin
   undefine free_head;
   undefine free_tail;
   free_count := 0;
+  prefetch_valid := false;
   read_clear(prefetch_recent);
   read_clear(prefetch_due);
   splice_count := 0;
@@ -404,7 +431,6 @@ var
   allocated: boolean;
   entry: entry_t;
   cross: cross_t;
-  margin: count_t;
   prefetch_request: boolean;
   read_addr: entry_t;
   walk_request: boolean;
@@ -578,41 +604,30 @@ begin
     trace_pop_front(free_expected);
   end;
 
-  -- Pop the free list or request a link read
-  -- A read in flight holds a place in the pool until its response. Every
-  -- read after the first follows the latest response. The bucket takes the
+  -- Request a link read or pop a one-entry list
+  -- The request comes from a register that the previous cycle set from the
+  -- state it left, as the o_pf_valid flop of tgr_alloc does. Every read
+  -- after the first follows the latest response. The bucket takes the
   -- pointer of a read granted in the previous cycle from its decoder and
   -- that of the read answered now from its response register.
-  prefetch_request := false;
-  if READ_SPARES_TAIL then
-    margin := 2;
-  else
-    margin := 1;
-  end;
-  if !free_empty then
+  prefetch_request := prefetch_valid;
+  if prefetch_request then
     if prefetch_recent.valid then
-      if pool_count + 1 < POOL & free_count >= margin + 1 then
-        prefetch_request := true;
-        read_addr := prefetch_recent.data;
-      end;
-    elsif pool_count < POOL then
-      if free_count = 1 & TAIL_JOINS_POOL then
-        assert free_expected.len = 1 "single-entry list does not match its trace";
-        pool_add(free_head);
-        free_empty := true;
-        undefine free_head;
-        undefine free_tail;
-        free_count := 0;
-        trace_clear(free_expected);
-      elsif free_count >= margin then
-        prefetch_request := true;
-        if prefetch_due.valid then
-          read_addr := prefetch_due.data;
-        else
-          read_addr := free_head;
-        end;
-      end;
+      read_addr := prefetch_recent.data;
+    elsif prefetch_due.valid then
+      read_addr := prefetch_due.data;
+    else
+      read_addr := free_head;
     end;
+  elsif !free_empty & !prefetch_recent.valid & pool_count < POOL
+        & free_count = 1 & TAIL_JOINS_POOL then
+    assert free_expected.len = 1 "single-entry list does not match its trace";
+    pool_add(free_head);
+    free_empty := true;
+    undefine free_head;
+    undefine free_tail;
+    free_count := 0;
+    trace_clear(free_expected);
   end;
 
   -- Arbitrate the link read port
@@ -694,6 +709,9 @@ begin
     end;
     stream_count := stream_count + 1;
   end;
+
+  -- Decide the request of the next cycle from the state left by this one
+  prefetch_valid := prefetch_rule();
 end;
 end;
 
@@ -724,6 +742,10 @@ invariant "prefetch reads follow the free list"
      (free_expected.len >= 2 & prefetch_recent.addr = free_expected.item[0]))
   & ((prefetch_recent.valid & prefetch_due.valid) ->
      (free_expected.len >= 3 & prefetch_recent.addr = free_expected.item[1]));
+
+-- Registered request against the rule on the present state
+invariant "prefetch request matches the list state"
+  prefetch_valid = prefetch_rule();
 
 -- Progress
 
