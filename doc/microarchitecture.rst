@@ -799,6 +799,35 @@ Enter issues ``CMD_BOND`` once every level shows raw. Leave issues
 merge is not busy. In the Enter phase that ends a recovery, ``scr_route``
 stays ``SCR_DROP``. The steps and their order are given in ``interface.rst``.
 
+Every step spends at least one cycle in a wait phase, where it checks the
+condition of its command (Resize and the PRBS steps have none), and raises
+``o_cmd_valid`` in the cycle after the condition holds. ``o_cmd_valid`` is
+therefore low for at least one cycle between two commands, and the bond never
+sees a new command in the cycle after ``o_cmd_done``.
+
+When a step ends, the next step that applies is chosen in the same cycle from
+the mode after the step and ``i_mode`` of that cycle, so CHANGE stays set
+across a chain of steps. The Release phase belongs to the recovery, and the
+recovery ends only when every level shows scrambled.
+
+The controller keeps its own copy of the mode in force and takes the mode of
+a command at the edge that ends the ``o_cmd_done`` cycle. While no command is
+pending, the bond must show the same mode and the lanes of that mode in
+``o_state`` (``a_bond_agrees`` and ``a_bond_lanes_on``). In independent mode
+only BONDED and PRBS of ``o_state`` are compared, because the bond may keep
+the last LANES there.
+
+The first cycle after the core reset is a phase of its own. The raw request
+is set, raw blocks are routed to the independent paths and scrambled blocks
+are dropped, and MODE of that cycle becomes the target of the recovery. No
+raw block is taken in that cycle, because the bond sends its idle round first
+and its independent paths are not ready yet (``a_first_cycle`` in
+``tgr_agg``). From the second cycle on, the routing follows the table.
+
+``o_status`` is a register. BONDED, LANES, PRBS and CHANGE follow the
+controller and change together. RAW and LANE_ON show the levels and
+``o_state.lane_on`` of the cycle before.
+
 tgr_agg_csr
 ~~~~~~~~~~~
 
@@ -811,6 +840,15 @@ o_config                          out   ``agg_config_t``       voted configurati
 i_status                          in    ``agg_status_t``       STATUS fields
 i_inc                             in    ``agg_inc_t``          counter increments
 ================================  ====  =====================  =============================
+
+The register file works as ``tgr_csr`` does. The read value and the write
+error are decoded in the setup phase and registered, and the increments are
+registered ahead of the counter adders, where a clear drops them too. A read
+therefore shows an increment when its setup phase comes at least two cycles
+after the pulse. ``o_config`` is the vote of the three copies, as in the
+instance, so a MODE write whose access phase is in cycle ``N`` reaches
+``tgr_agg_mode`` in cycle ``N + 1``. SCRUBBED counts ``i_inc.scrub`` and the
+copies that the register file repairs itself.
 
 tgr_agg
 ~~~~~~~
@@ -834,6 +872,17 @@ i_lane_ready[L]                   in    logic                  serializers
 
 ``o_src_ready`` and ``o_lane_valid`` are low while ``i_rst_n`` is low. The
 top sums the increments of the units into ``agg_inc_t``.
+
+Arrays of single bits are packed vectors and arrays of blocks are unpacked
+arrays, as in ``tgr_top``. The top gates ``i_src_valid`` and
+``i_lane_ready`` with ``i_rst_n`` on the way in, as well as ``o_src_ready``
+and ``o_lane_valid`` on the way out. No unit then sees a transfer in the
+first cycle of the core reset, when its flops still hold the state of the
+cycle before, and for the same reason the counter pulses of the core units are
+dropped while ``i_rst_n`` is low. ``o_raw_req`` is the flop of
+``tgr_agg_mode`` ORed with the reset, so it is high from the first cycle of
+the reset. No unit outside the register file holds voted state, so
+``inc.scrub`` is 0.
 
 tgr_quad
 ~~~~~~~~
@@ -864,3 +913,9 @@ i_lane_ready[4]                   in    logic                  serializers
 ``o_prdata`` zero. The instances' ``o_lane_raw`` drive ``i_src_raw`` and
 ``o_raw_req`` drives every ``i_lane_raw``. There is no logic in ``tgr_quad``
 other than the decode, the response multiplexer and the fan-out.
+
+For a select of 5 to 7, ``o_pready`` follows ``i_presetn`` as it does for
+the register files, and ``o_pslverr`` is high in the access phase only. The
+column-group ports are unpacked arrays over the instances of the ``tgr_top``
+ports, so ``i_cg_valid[k]`` is the 8-bit vector of instance ``k`` and
+``o_lane_block`` is an unpacked array of four blocks.
