@@ -178,7 +178,10 @@ Link read (tgr_alloc prefetch and tgr_walk to tgr_bucket, per group)
 Splice link write (tgr_alloc to tgr_bucket, per group)
    ``o_sw_valid``, ``o_sw_entry`` (the free-list tail), ``o_sw_next`` (the
    head of the returned list), ready ``i_sw_ready``. The bucket grants the
-   write port to the splice in cycles where its own pipeline writes no link.
+   write port to the splice in every cycle in which no append of the group
+   is in its update stage. An append to an empty sublist writes no link but
+   still holds the splice off for that cycle, which keeps the ready off the
+   slot compare.
    A read from the cycle after the write is taken returns the new word.
 
 Data read (tgr_walk to tgr_alloc, per group)
