@@ -28,12 +28,11 @@ module tgr_agg_mode
 );
 
   typedef enum logic [2:0] {
-    ST_START   = 3'd0,
-    ST_RECOVER = 3'd1,
-    ST_RELEASE = 3'd2,
-    ST_IDLE    = 3'd3,
-    ST_WAIT    = 3'd4,
-    ST_COMMAND = 3'd5
+    ST_RECOVER = 3'd0,
+    ST_RELEASE = 3'd1,
+    ST_IDLE    = 3'd2,
+    ST_WAIT    = 3'd3,
+    ST_COMMAND = 3'd4
   } state_e;
 
   typedef enum logic [2:0] {
@@ -136,7 +135,7 @@ module tgr_agg_mode
                                          logic recovering);
     route_t route;
     unique case (state)
-      ST_START, ST_RECOVER: route = '{raw_req: 1'b1, raw_to_fifo: 1'b0, scr_route: SCR_DROP};
+      ST_RECOVER: route = '{raw_req: 1'b1, raw_to_fifo: 1'b0, scr_route: SCR_DROP};
       ST_RELEASE: route = '{raw_req: 1'b0, raw_to_fifo: 1'b0, scr_route: SCR_LANE};
       ST_IDLE: begin
         if (bonded) begin
@@ -202,17 +201,6 @@ module tgr_agg_mode
     phase_end      = 1'b0;
 
     unique case (state_r)
-      ST_START: begin
-        // Take the recovery target from MODE in the first cycle after the reset
-        if (i_mode.bonded) begin
-          state_nxt      = ST_WAIT;
-          step_nxt       = STEP_ENTER;
-          cmd_nxt        = step_cmd(STEP_ENTER, mode_r.lanes, i_mode.lanes);
-          mode_after_nxt = step_mode(STEP_ENTER, mode_r, i_mode.lanes);
-        end else begin
-          state_nxt = ST_RECOVER;
-        end
-      end
       ST_RECOVER: begin
         if (&i_src_raw) begin
           state_nxt = ST_RELEASE;
@@ -259,19 +247,20 @@ module tgr_agg_mode
   assign route_nxt = phase_route(state_nxt, step_nxt, mode_nxt.bonded, recovering_nxt);
 
   // Hold the controller state
-  // The reset phase routes raw blocks to the independent paths, which are
-  // not ready in the first cycle after the reset, so no raw block is taken
-  // before the recovery target is known.
+  // In reset the recovery target follows MODE, so that the routing of the
+  // first cycle after the reset already matches it. A source takes a block
+  // into its independent stage even while the lane is not ready, so the
+  // target cannot wait for a cycle after the reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= ST_START;
-      step_r       <= STEP_NONE;
+      state_r      <= i_mode.bonded ? ST_WAIT : ST_RECOVER;
+      step_r       <= i_mode.bonded ? STEP_ENTER : STEP_NONE;
       recovering_r <= 1'b1;
       mode_r       <= INDEPENDENT;
-      mode_after_r <= INDEPENDENT;
-      cmd_r        <= '{cmd: CMD_BOND, lanes: LANES_1};
+      mode_after_r <= step_mode(STEP_ENTER, INDEPENDENT, i_mode.lanes);
+      cmd_r        <= step_cmd(STEP_ENTER, LANES_1, i_mode.lanes);
       cmd_valid_r  <= 1'b0;
-      route_r      <= '{raw_req: 1'b1, raw_to_fifo: 1'b0, scr_route: SCR_DROP};
+      route_r      <= '{raw_req: 1'b1, raw_to_fifo: i_mode.bonded, scr_route: SCR_DROP};
     end else begin
       state_r      <= state_nxt;
       step_r       <= step_nxt;
@@ -341,10 +330,13 @@ module tgr_agg_mode
                    recovering_r && o_raw_req && !(&i_src_raw) |=> o_raw_req)
   else $error("tgr_agg_mode: raw request cleared before every level showed raw");
 
-  a_start_request :
+  // Recovery routing held to its target
+  a_recover_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_START |-> o_raw_req && !o_raw_to_fifo)
-  else $error("tgr_agg_mode: first cycle after the reset routed raw blocks to a FIFO");
+                   recovering_r && state_r != ST_RELEASE |->
+                   o_raw_req && o_scr_route == SCR_DROP &&
+                   o_raw_to_fifo == (step_r == STEP_ENTER))
+  else $error("tgr_agg_mode: recovery routing differs from its target");
 
   // Levels only move toward the request
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_level
