@@ -689,6 +689,7 @@ service blocks.
 ================================  ====  =====================  =============================
 Port                              Dir   Type                   Meaning
 ================================  ====  =====================  =============================
+i_clk, i_rst_n                    in    logic                  clock, core reset of ``tgr_agg``
 i_src_rst_n                       in    logic                  core reset of the instance
 i_valid, i_block; o_ready         i/o   ``block_t``            blocks of the instance
 i_raw                             in    logic                  raw level of the instance
@@ -702,6 +703,75 @@ o_empty                           out   logic                  FIFO empty (reg)
 o_ind_valid, o_ind; i_ind_ready   o/i   ``ind_block_t``        independent path
 o_proto_error                     out   logic                  protocol error pulse
 ================================  ====  =====================  =============================
+
+The FIFO holds SRC_DEPTH blocks in flops. ``o_head`` is a register that
+holds a copy of the oldest block, so a pop reloads it from the next entry,
+or from the block written in the same cycle when the FIFO held one block.
+``o_ready`` is combinational from ``i_rst_n``, ``i_src_rst_n``, ``i_raw``,
+``i_raw_to_fifo``, ``i_scr_route``, ``i_ind_ready`` and flops of the unit,
+and never from ``i_valid`` or ``i_block``. For a FIFO-bound block it is the
+inverse of a registered full flag, so a place freed by a pop can be taken in
+the cycle after the pop. The independent path is one register. It takes a
+block when it is empty or when ``i_ind_ready`` is high.
+
+Every output marked (reg) shows the state after the clock edge, so you see
+the effect of an edge in the cycle that follows it.
+
+================================  ==============================================
+Taken or popped at an edge        Seen in the next cycle
+================================  ==============================================
+block written into an empty FIFO  ``o_head_valid`` high, ``o_head``, ``o_empty``
+                                  low
+pop                               next block on ``o_head``, or ``o_head_valid``
+                                  low
+block that makes a frame ready    ``o_frame_ready`` high, when that frame is
+                                  the oldest one not started
+block in error                    ``o_proto_error`` high for one cycle
+block for the independent path    ``o_ind_valid`` high, ``o_ind``
+================================  ==============================================
+
+``o_frame_ready`` compares with ``i_start_level`` as it stands at the edge,
+so a new START_LEVEL shows in the cycle after it arrives. The unit decides
+it without a search over the FIFO. It counts the complete frames that the
+merge has not started, and the blocks of the frame being written while no
+block of that frame has been popped. When the count of complete frames is
+zero, the first pop of a frame can only take the frame being written, and
+it stops that frame from counting.
+
+Frame check details
+   The interface leaves some cases open, and the unit settles them as
+   follows. An idle is dropped wherever it comes, also inside an open frame,
+   and the frame stays open. A FIFO-bound block whose sync header is neither
+   ``SYNC_DATA`` nor ``SYNC_CTRL`` is a protocol error, as an unknown control
+   type is. A header or service block in error is dropped and opens no
+   frame, so the data blocks and trailer that follow it are errors too. The
+   source field replaces whatever the instance left in ``P[51:50]`` of a
+   header and ``P[15:14]`` of a service block.
+
+Source reset details
+   While ``i_src_rst_n`` is low, the unit clears the FIFO, the frame check
+   and the frame counts in every cycle. The oldest frame counts as started
+   when a block of it has been popped and its last block has not, and a pop
+   in the same cycle is included. For a started frame the unit keeps one
+   block, the abort with ``ABORT_SOURCE_RESET``, which also replaces the
+   frame's own trailer or abort when that was still in the FIFO. The merge
+   may pop the abort during the reset. ``o_frame_ready`` stays low while
+   the reset lasts, because the abort belongs to the started frame. The
+   independent register is cleared by ``i_rst_n`` only, so a block that it
+   took before a source reset is still offered.
+
+Other inputs
+   ``i_pop`` is ignored while ``o_head_valid`` is low, and the value 3 of
+   ``i_scr_route`` holds the block as ``SCR_HOLD`` does. Assertions flag
+   both.
+
+The assertions at the end of the module check that the FIFO never overflows
+or underflows, that ``o_head`` and ``o_ind`` stay valid and unchanged until
+taken, that only blocks offered with ``i_raw`` high enter the FIFO, that a
+block on the independent path carries the ``i_raw`` of its transfer, that
+``o_frame_ready`` is high only with a head block, that a head block opens a
+frame exactly when no frame is being popped, and that the source field is
+written and nothing else changed.
 
 tgr_agg_merge
 ~~~~~~~~~~~~~
