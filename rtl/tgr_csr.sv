@@ -26,6 +26,7 @@ module tgr_csr
     input logic i_sync,
     input logic i_flist_error,
     input logic i_prbs_active,
+    input logic i_raw_active,
 
     // Service frames
     output logic     o_svc_valid,
@@ -152,7 +153,7 @@ module tgr_csr
   assign access = i_psel && i_penable && i_presetn;
   assign write = access && i_pwrite;
   assign full_strobe = (i_pstrb == 4'b1111);
-  assign status = {29'd0, i_prbs_active, flist_err_r, i_sync};
+  assign status = {28'd0, i_raw_active, i_prbs_active, flist_err_r, i_sync};
 
   // Read the addressed register and the readback target
   always_comb begin

@@ -24,7 +24,9 @@ module tgr_top
     output logic                 o_pslverr,
     output logic                 o_lane_valid,
     output logic [         65:0] o_lane_block,
-    input  logic                 i_lane_ready
+    input  logic                 i_lane_ready,
+    input  logic                 i_lane_raw,
+    output logic                 o_lane_raw
 );
 
   // Crossing state
@@ -421,6 +423,7 @@ module tgr_top
       .i_word       (word),
       .o_word_ready (word_ready),
       .i_prbs       (cfg.prbs),
+      .i_raw        (i_lane_raw),
       .i_svc_valid  (svc_valid),
       .i_svc        (svc),
       .o_svc_ready  (svc_ready),
@@ -428,6 +431,7 @@ module tgr_top
       .o_lane_block (o_lane_block),
       .i_lane_ready (i_lane_ready),
       .o_prbs_active(prbs_active),
+      .o_raw_active (o_lane_raw),
       .o_block_tick (block_tick)
   );
 
@@ -471,6 +475,7 @@ module tgr_top
       .i_sync       (sync),
       .i_flist_error(flist_error),
       .i_prbs_active(prbs_active),
+      .i_raw_active (o_lane_raw),
       .o_svc_valid  (svc_valid),
       .o_svc        (svc),
       .i_svc_ready  (svc_ready),
@@ -488,6 +493,9 @@ module tgr_top
 
   a_lane_valid_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_lane_valid);
+
+  a_lane_raw_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_lane_raw == i_lane_raw);
 
   a_pready_reset :
   assert property (@(posedge i_clk) !i_presetn |-> !o_pready);

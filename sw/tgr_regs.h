@@ -34,6 +34,7 @@
 #define TGR_STATUS_SYNCED     (1u << 0)
 #define TGR_STATUS_FLIST_ERR  (1u << 1)
 #define TGR_STATUS_PRBS       (1u << 2)
+#define TGR_STATUS_RAW        (1u << 3)
 
 /* LANE_CTRL bits */
 #define TGR_LANE_CTRL_PRBS     (1u << 0)

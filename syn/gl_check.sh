@@ -28,6 +28,7 @@ module tb_gl;
   logic pready;
   logic pslverr;
   logic lane_valid;
+  logic lane_raw;
   logic [31:0] prdata;
   logic [65:0] lane_block;
   int unknown = 0;
@@ -56,7 +57,9 @@ module tb_gl;
       .o_pslverr   (pslverr),
       .o_lane_valid(lane_valid),
       .o_lane_block(lane_block),
-      .i_lane_ready(1'b1)
+      .i_lane_ready(1'b1),
+      .i_lane_raw  (1'b0),
+      .o_lane_raw  (lane_raw)
   );
 
   initial begin

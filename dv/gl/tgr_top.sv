@@ -24,7 +24,9 @@ module tgr_top
     output logic                 o_pslverr,
     output logic                 o_lane_valid,
     output logic [         65:0] o_lane_block,
-    input  logic                 i_lane_ready
+    input  logic                 i_lane_ready,
+    input  logic                 i_lane_raw,
+    output logic                 o_lane_raw
 );
 
   localparam int REC_W = $bits(rec_t);
@@ -59,13 +61,15 @@ module tgr_top
       .o_pslverr   (o_pslverr),
       .o_lane_valid(o_lane_valid),
       .o_lane_block(o_lane_block),
-      .i_lane_ready(i_lane_ready)
+      .i_lane_ready(i_lane_ready),
+      .i_lane_raw  (i_lane_raw),
+      .o_lane_raw  (o_lane_raw)
   );
 
   // Known handshake outputs after reset
   a_known_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_presetn) !$isunknown(
-      {o_cg_ready, o_lane_valid, o_pready, o_pslverr}
+      {o_cg_ready, o_lane_valid, o_lane_raw, o_pready, o_pslverr}
   ));
 
 endmodule

@@ -42,6 +42,8 @@ module tb_top;
   logic lane_valid;
   logic [65:0] lane_block;
   logic lane_ready;
+  logic lane_raw_request = 1'b0;
+  logic lane_raw;
 
   // Spare link words for an unset fault path
   logic [LINK_W-1:0] link_word_placeholder[NUM_GROUPS][4];
@@ -68,7 +70,9 @@ module tb_top;
       .o_pslverr   (pslverr),
       .o_lane_valid(lane_valid),
       .o_lane_block(lane_block),
-      .i_lane_ready(lane_ready)
+      .i_lane_ready(lane_ready),
+      .i_lane_raw  (lane_raw_request),
+      .o_lane_raw  (lane_raw)
   );
 
   tb_matrix u_matrix (

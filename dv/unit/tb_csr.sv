@@ -44,6 +44,7 @@ module tb_csr;
   logic sync = 1'b0;
   logic flist_error = 1'b0;
   logic prbs_active = 1'b0;
+  logic raw_active = 1'b0;
   logic svc_valid;
   service_t svc;
   logic svc_ready = 1'b0;
@@ -86,6 +87,7 @@ module tb_csr;
       .i_sync       (sync),
       .i_flist_error(flist_error),
       .i_prbs_active(prbs_active),
+      .i_raw_active (raw_active),
       .o_svc_valid  (svc_valid),
       .o_svc        (svc),
       .i_svc_ready  (svc_ready),
@@ -356,6 +358,10 @@ module tb_csr;
     prbs_active <= 1'b1;
     @(posedge clk);
     read_expect(R_STATUS, 32'h5, "STATUS with sync and PRBS");
+    raw_active <= 1'b1;
+    @(posedge clk);
+    read_expect(R_STATUS, 32'hD, "STATUS with sync, PRBS and raw mode");
+    raw_active <= 1'b0;
     flist_error <= 1'b1;
     @(posedge clk);
     flist_error <= 1'b0;
