@@ -502,12 +502,43 @@ Port                              Dir   Meaning
 i_word_valid, i_word              in    lane words
 o_word_ready                      out   lane words
 i_prbs                            in    PRBS mode requested
+i_raw                             in    raw mode requested
 i_svc_valid, i_svc; o_svc_ready   i/o   service frames
 o_lane_valid, o_lane_block        out   66-bit blocks
 i_lane_ready                      in    serializer ready
 o_prbs_active                     out   PRBS mode in force
-o_block_tick                      out   a block was taken
+o_raw_active                      out   raw mode in force
+o_block_tick                      out   a block was taken, or a monitor
+                                        slot ended in raw mode
 ================================  ====  ======================================
+
+In raw mode the lane skips the pacing and the scrambler. The request
+``i_raw`` is registered before it steers the block choice, so the lane acts
+on it one cycle later and the input reaches no ready of the sources. The lane
+enters raw mode in a paced pick slot outside an event, in place of that pick,
+and leaves it once no event is open and its last raw block is being taken or
+has been taken. During a core reset ``raw_r`` is loaded from ``i_raw`` and
+``o_raw_active`` shows ``i_raw`` itself, so the level equals the request for
+the whole reset and the first block after it is raw if raw mode was
+requested.
+
+A raw pick goes straight to the output register when that register is empty
+or is being taken in the same cycle, so a block can leave every cycle. While
+the output is held, the pick is written into the pick-stage register
+(``payload_r``), which then acts as a skid stage. The source readies are low
+only while both registers are full, so they depend on registers and on the
+source valids, never on ``i_lane_ready``. A raw block in the pick stage has
+``scramble_r`` low, and no block is framed in raw mode, so the scrambler
+keeps its state. Leaving raw mode sets the same flag as a reset, which makes
+the next paced block an idle.
+
+The block timer keeps running in raw mode as the monitor slot timer. A slot
+ends where a paced block would have been taken, with the timer at zero and
+``i_lane_ready`` high, and ``o_block_tick`` pulses there instead of at the
+take. MON_PERIOD therefore counts the same 6-cycle slots in both modes.
+Leaving raw mode restarts the timer, because the first idle is paced from the
+last raw cycle, so the slot in progress can be up to 5 cycles longer. The
+service spacing counter counts every block picked, in both modes.
 
 tgr_csr
 ~~~~~~~
@@ -520,7 +551,7 @@ APB4 slave ports                  io    as ``tgr_top``
 o_cfg                             out   ``config_t``
 i_inc                             in    ``counter_inc_t``
 i_sync, i_flist_error,            in    status inputs
-i_prbs_active
+i_prbs_active, i_raw_active
 o_svc_valid, o_svc; i_svc_ready   o/i   service frames
 i_block_tick                      in    lane block taken
 ================================  ====  ======================================
