@@ -111,6 +111,7 @@ module tgr_lane
   logic prbs_mode;
   logic paced_pick;
   logic pick_open;
+  logic svc_shut;
   logic in_event_r;
   logic first_idle_r;
   logic [SPACING_W-1:0] spacing_r;
@@ -173,8 +174,13 @@ module tgr_lane
   assign force_idle = first_idle_r || (prbs_mode_r && !prbs_mode);
   assign svc_due = (spacing_r == SPACING_DONE);
   assign pick_open = (paced_pick && !prbs_mode && !force_idle) || raw_open;
-  assign o_svc_ready = pick_open && (svc_due || !i_word_valid);
-  assign o_word_ready = pick_open && !(svc_due && i_svc_valid);
+  // Keep service frames out of raw events
+  // A raw stream goes to a frame checker that takes a service block inside
+  // an event as an error, so in raw mode the event words win until the
+  // trailer.
+  assign svc_shut = raw_r && in_event_r;
+  assign o_svc_ready = pick_open && !svc_shut && (svc_due || !i_word_valid);
+  assign o_word_ready = pick_open && !(svc_due && i_svc_valid && !svc_shut);
 
   always_comb begin
     if (prbs_mode) begin

@@ -187,7 +187,9 @@ module tb_lane;
     check(front.ctrl == ctrl && front.payload == payload, $sformatf(
           "event block %0d/%016h, expected %0d/%016h", ctrl, payload, front.ctrl, front.payload));
     if (raw) begin
-      check(!(svc_waited && since_service >= SERVICE_SPACING - 1),
+      // Inside a raw event the words go first, so only a header can lose
+      // its slot to a due service frame.
+      check(!(svc_waited && since_service >= SERVICE_SPACING - 1 && !rx_in_event),
             "raw event word sent while a due service frame waited");
     end else begin
       check(!(pick_svc && since_service >= SERVICE_SPACING - 1),
@@ -257,6 +259,7 @@ module tb_lane;
         events_seen++;
       end
       BT_SERVICE: begin
+        check(!rx_in_event, "raw service frame inside an event");
         check_service(payload, 1);
         return;
       end
@@ -672,7 +675,9 @@ module tb_lane;
     wait_blocks(10);
     start_services = service_blocks;
     wait_blocks(640);
-    check(service_blocks - start_services == 20, $sformatf(
+    // Events of 22 blocks let a due service frame out only between events,
+    // which is every second event boundary, so 14 fit in 640 blocks.
+    check(service_blocks - start_services == 14, $sformatf(
           "%0d raw service frames in 640 blocks with data waiting", service_blocks - start_services
           ));
     drain();
