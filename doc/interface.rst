@@ -364,7 +364,8 @@ block is offered. It follows a changed request at the first such point, and
 at the latest ``BLOCK_CYCLES`` cycles after the request changed or after the
 last block of the open event was taken, whichever is later, provided every
 block offered meanwhile is taken at once. The raw request wins over PRBS
-mode: while ``i_lane_raw`` is high no PRBS block is offered, the lane goes
+mode: from the cycle after ``i_lane_raw`` rises no PRBS block is chosen
+(one chosen in the cycle it rises is still sent), the lane goes
 from PRBS to raw mode at its next block choice without an idle, and
 ``STATUS.PRBS`` is clear. The first block after leaving raw mode is an idle,
 scrambled with the state that the scrambler held before raw mode, and the
@@ -372,9 +373,8 @@ lane then resumes the block timing above, with a new block no earlier than
 six cycles after the last raw block was taken. If ``LANE_CTRL.PRBS`` is set,
 PRBS blocks follow that idle.
 
-While ``i_rst_n`` is low, ``o_lane_raw`` takes the value of ``i_lane_raw``
-with one cycle of delay, so the lane starts in the requested mode when the
-reset ends. A lane that leaves the core reset in raw mode sends no idle
+While ``i_rst_n`` is low, ``o_lane_raw`` equals ``i_lane_raw`` in every
+cycle, so the lane starts in the requested mode when the reset ends. A lane that leaves the core reset in raw mode sends no idle
 first.
 
 With ``LANE_CTRL.MONITOR`` set, the monitor frames keep their rate in time
