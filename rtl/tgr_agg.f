@@ -1,0 +1,10 @@
+rtl/tgr_agg_pkg.sv
+rtl/prim/tgr_tmr_copy.sv
+rtl/prim/tgr_tmr_reg.sv
+rtl/tgr_agg_src.sv
+rtl/tgr_agg_merge.sv
+rtl/tgr_agg_lane.sv
+rtl/tgr_agg_bond.sv
+rtl/tgr_agg_mode.sv
+rtl/tgr_agg_csr.sv
+rtl/tgr_agg.sv

@@ -1,0 +1,2 @@
++define+TGR_ASAP7
+-f rtl/tgr_quad.f
