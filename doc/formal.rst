@@ -45,9 +45,18 @@ Walk message           A completion for a row whose close was processed and
 Held-row read          Free in every cycle.
 Link read (walk)       Free in every cycle, any entry.
 Data read (walk)       Free in every cycle, any entry.
+Link error             The uncorrectable flag that the allocator sees can be
+                       raised on any prefetch response that it awaits
+                       (``i_lnk_error``).
 =====================  ======================================================
 
 Record contents are zero, because no property reads them.
+
+The link error stands for an uncorrectable link word. It is raised on the
+allocator's side of the link response only, so the bucket still follows the
+pointer that it decoded, while the allocator squashes its reads and cuts the
+free list as it does for a real error. The entries cut off are counted as
+leaked, so conservation and single allocation are checked across the cut.
 
 Properties
 ----------
@@ -77,7 +86,38 @@ reuse (cover)     The watched entry is handed out a second time, which shows
                   that the depth reaches a complete return through the list
                   path.
 invariants        Every invariant of the next section holds.
+covers (cover)    Each list-path state of the table below is reached in the
+                  watched group, within the depth of ``single_alloc``.
 ================  ============================================================
+
+The covers give the depth at which a bounded proof from reset sees each
+prefetch state. Each one is stated for the watched group, which is the group
+that conservation checks.
+
+=================  ==========================================================
+Cover              State
+=================  ==========================================================
+reuse              The watched entry is handed out a second time, as in the
+                   reuse task.
+two_reads          Both prefetch read stages of ``tgr_alloc_group``
+                   (``read_first_r`` and ``read_second_r``) are set.
+register_follow    A prefetch read that follows is granted and performed,
+                   no prefetch read was granted in the cycle before, and the
+                   walk was. The bucket takes the pointer from its response
+                   register.
+squash_grant       A prefetch read is granted in the cycle of an
+                   uncorrectable prefetch response.
+squash_behind      The read granted in the cycle before is still in flight
+                   when the prefetch response is uncorrectable, so it is
+                   dropped.
+pf_taken           The registered prefetch request (``pf_valid_r``) is set
+                   and granted.
+pf_after_pop       In the cycle after a good response popped the list head,
+                   the request is set, the rule that used to drive
+                   ``o_pf_valid`` combinationally holds (see ``pf_rule``),
+                   and the list holds exactly the entries that the rule
+                   needs.
+=================  ==========================================================
 
 The watched entry is followed through the channels. It becomes live with its
 APPEND op, belongs to crossing ``c`` from two cycles later (the bucket's
@@ -92,8 +132,9 @@ reference counts, held rows and message state of ``tgr_expire``. The
 invariants also read the pool entries, free-list flags, the two prefetch
 read stages (``read_first_r`` and ``read_second_r``), the forward register
 and update stage of the units, the pointers of every queue, and the close
-queue's words. A change to those names, to the expire's message state
-encoding or to its close word layout must be followed in the harness.
+queue's words. The cover ``register_follow`` reads the bucket's prefetch
+read enable (``pf_read``). A change to those names, to the expire's message
+state encoding or to its close word layout must be followed in the harness.
 
 Invariants
 ----------
@@ -132,11 +173,17 @@ read_alone         No prefetch read is in flight while a cut waits.
 pool_room          Pooled entries plus the reads in flight and a waiting cut
                    are at most ``POOL_DEPTH``.
 follow_source      A granted prefetch read follows the response pointer
-                   exactly when a prefetch read was granted one or two cycles
-                   before, and reads the head otherwise. The harness keeps
-                   the prefetch grants of the last two cycles from the
-                   ports. No link word is corrupted in the harness, so no
-                   read is squashed.
+                   exactly when a live prefetch read was granted one or two
+                   cycles before, and reads the head otherwise. A read is
+                   live from its grant until an uncorrectable prefetch
+                   response squashes it and every read behind it. The
+                   harness keeps the live reads of the last two cycles from
+                   the ports.
+pf_rule            The registered prefetch request is set exactly when the
+                   pool has room for one more read, no cut waits, and the
+                   list holds two entries more than the reads in flight.
+                   This is the rule that drove ``o_pf_valid``
+                   combinationally before the request was registered.
 forward            The bucket's forward register holds the live flag and
                    directory word of the slot it last wrote.
 s1_read            An update that is not forwarded has read the current live
@@ -197,6 +244,10 @@ reuse             ``cover (watch_uses_r == 2)``       ``c_reuse``, and the
                                                       entry was not reused
 invariants        one ``assert`` per ``inv_*``        ``a_`` and the invariant
                   signal and two for the ledger       name, per group or row
+covers            one ``cover`` per state, named      ``c_`` and the cover
+                  ``f_`` and the cover name           name, per group, and the
+                                                      testbench fails a seed
+                                                      that misses one
 ================  ==================================  ========================
 
 The twins run in ``dv/formal_sim/tb_formal_sim.sv``, which drives the harness
@@ -204,123 +255,157 @@ from ``$urandom`` for eight seeds of 20,000 cycles. The unit assertions
 inside ``ifndef SYNTHESIS`` are active in that run too. Yosys reads the units
 with ``SYNTHESIS`` defined, so in the proofs only the assertions of the
 primitives (FIFO overflow and underflow, RAM address range) are checked
-besides the harness properties.
+besides the harness properties. ``pf_rule`` restates the unit assertion
+``a_pf_valid_ahead`` for that reason.
+
+In the second half of each seed, the testbench raises ``i_lnk_error`` once
+in every group, in a cycle in which two prefetch reads are in flight and a
+third is requested, and holds off the walk in that cycle so that the third
+read is granted. Each error cuts the free list of its group, which leaks the
+entries behind the head, so the errors are kept that rare. The testbench
+prints how often each cover state occurred and the entries leaked, and it
+fails a seed in which a cover state never occurs.
 
 Results
 -------
 
 Every task in ``make formal`` is a bounded model check from reset. A depth of
-``N`` covers the reset cycle and the ``N - 1`` cycles after it. The run times
+``N`` runs the reset cycle and the ``N - 1`` cycles after it. The harness
+checks its properties inside ``always_ff`` blocks, which sample at the clock
+edge, so a check or cover reported in step ``S`` is about the state of cycle
+``S - 1``, counting the reset cycle as 0, and a depth of ``N`` checks the
+states up to cycle ``N - 2``. The run times
 below were measured by ``make formal`` with two jobs in parallel, on a shared
-machine. The first column comes from an earlier run that took 6 minutes 1
-second. The second comes from a run of the present proofs while two layout
-runs loaded the machine to a load average of 8.5 to 11, and that run took 5
-minutes 34 seconds. The earlier run was made before ``tgr_alloc`` registered
-its hit-buffer requests and read data, so the columns differ in the design as
-well as in load. In the second run the twins reused the Verilator build of
-the run before it.
+machine while layout runs loaded it to a load average of 14.5 to 17.7. The
+whole run took 6 minutes, and the twins include their Verilator build. The
+last column repeats, for comparison, a run of the same tasks made one task at
+a time with ``make -C formal`` at a load average of 11 to 15, before the
+prefetch request was registered and the link error input was added.
 
-================  =======  ===============  ================  =======  ======
-Property          Mode     Depth            Engine            Earlier  Loaded
-================  =======  ===============  ================  =======  ======
-conservation      bmc      12               smtbmc bitwuzla   176 s    120 s
-free_count        bmc      16               smtbmc bitwuzla   86 s     70 s
-single_alloc      bmc      17               smtbmc bitwuzla   166 s    89 s
-reuse             cover    14               smtbmc bitwuzla   76 s     58 s
-invariants        bmc      12               smtbmc bitwuzla   109 s    106 s
-sva_twins         sim      8 x 20,000       Verilator         45 s     2 s
+================  =======  ==========  ================  ======  ======
+Property          Mode     Depth       Engine            Time    Before
+================  =======  ==========  ================  ======  ======
+conservation      bmc      12          smtbmc bitwuzla   114 s   105 s
+free_count        bmc      16          smtbmc bitwuzla   72 s    54 s
+single_alloc      bmc      17          smtbmc bitwuzla   81 s    71 s
+reuse             cover    14          smtbmc bitwuzla   41 s    34 s
+invariants        bmc      12          smtbmc bitwuzla   103 s   99 s
+sva_twins         sim      8 x 20,000  Verilator         38 s    31 s
                            cycles
-================  =======  ===============  ================  =======  ======
-
-A run of ``make formal`` at a load average of 16 to 18, also made before
-those changes to ``tgr_alloc``, measured 326 s for conservation, 179 s for
-free_count, 242 s for single_alloc, 139 s for reuse and 266 s for the
-invariants. Run times and time-outs, at the end of this page, compares these
-figures with the time-outs.
+================  =======  ==========  ================  ======  ======
 
 The depths are bounded by solver time. The time per step roughly doubles
 beyond these depths, so one more step costs several minutes. The watched
 entry is first reused at step 12, so single allocation is checked across at
-least one complete return of an entry through the free list. Conservation
-and the invariants at depth 12 stop one step short of that first reuse, and
-``make formal-deep`` carries conservation up to it.
+least one complete return of an entry through the free list.
 
-The link response now leaves the bucket two cycles after its grant, and the
-allocator keeps up to two prefetch reads in flight. The depths stay as they
-were, because the watched entry is still first reused at step 12. A copy of
-the harness with covers on the read stages of group 0, run outside the make
-targets, reached one prefetch read in flight at step 11 and two at step 13.
-The invariants at depth 12 therefore check ``read_list`` and ``pool_room``
-with one read in flight only, and the case of two reads is checked by the
-twins, where it occurs in every seed. The invariants task passed at depth 14,
-which reaches it, in a run outside the make targets, but it took 314 s at a
-load average of 14 to 17, close to two thirds of its time-out, so ``make
-formal`` keeps depth 12.
+List-path states
+~~~~~~~~~~~~~~~~
 
-A prefetch read that follows the response register (the walk was granted
-the link port in the cycle between) comes two cycles after the read it
-follows. Because no read is in flight before step 11, no such read occurs
-within depth 12, and ``follow_source`` is checked there for head reads and
-the follow of the cycle before only. The twins check the late follow. The
-harness marks each one in ``late_follow``, and ``tb_formal_sim`` prints
-their count and fails a seed without one. The eight seeds counted 415 to
-523 each.
+The covers task of ``make formal-deep`` reached every state of the cover
+table at the steps below. The last column describes the trace that the task
+wrote for the watched group.
 
-The present proofs were run one task at a time with ``make -C formal``
-on the design whose prefetch follows the response register, at a load
-average of 11 to 15:
+===============  ====  ======================================================
+Cover            Step  Trace
+===============  ====  ======================================================
+pf_taken         10    The first list, of two entries, is loaded in cycle 8,
+                       and its head read is granted in cycle 9.
+reuse            12    The second APPEND of the watched entry is issued in
+                       cycle 10, and its use count reads two in cycle 11.
+register_follow  12    Head read in cycle 9, walk read in cycle 10, and the
+                       follow of the response register in cycle 11.
+squash_grant     12    Head read in cycle 9. In cycle 11 its response is
+                       uncorrectable and the follow is granted, and in cycle
+                       12 the head sits in the pool and the list is cut.
+two_reads        13    Reads granted in cycles 10 and 11, both in flight in
+                       cycle 12.
+squash_behind    13    The same reads, with the response of the first
+                       uncorrectable in cycle 12.
+pf_after_pop     13    Head read in cycle 9. In cycle 11 its good response
+                       pops the head while the walk has the port, and in
+                       cycle 12 a read is requested and granted on a list of
+                       exactly two entries.
+===============  ====  ======================================================
 
-================  =======  ==========  ================  ======
-Property          Mode     Depth       Engine            Time
-================  =======  ==========  ================  ======
-conservation      bmc      12          smtbmc bitwuzla   105 s
-free_count        bmc      16          smtbmc bitwuzla   54 s
-single_alloc      bmc      17          smtbmc bitwuzla   71 s
-reuse             cover    14          smtbmc bitwuzla   34 s
-invariants        bmc      12          smtbmc bitwuzla   99 s
-sva_twins         sim      8 x 20,000  Verilator         31 s
-                           cycles
-================  =======  ==========  ================  ======
+The first prefetch read is granted in cycle 9, its response arrives in
+cycle 11, and no two reads are in flight before cycle 12. Conservation and
+the invariants at depth 12 check the states up to cycle 10, so they see one
+read in flight only, and none of the states above but ``pf_taken``. Single
+allocation at depth 17 and free_count at depth 16 contain all of them, and
+``make formal-deep`` proves conservation through them (see below). The
+covers task checks that every step is below the depth of ``single_alloc``
+and fails otherwise.
 
-``conservation_deep``, run alone through its target in ``formal/Makefile``,
-again found the first reuse in step 12 and passed at depth 13 in 365 s, the
-reuse search included.
+The invariants are checked in these states by the twins only. The
+invariants task at depth 14 passed before the link error input was added, in
+a run outside the make targets, but it took 314 s at a load average of 14 to
+17, close to two thirds of its time-out, so ``make formal`` keeps depth 12.
+``follow_source`` is therefore proved for head reads only, and ``pf_rule``
+for states with at most one read in flight and no response.
 
-Conservation to the first reuse
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+In the twins every seed meets every cover state. Across the eight seeds,
+two reads were in flight in 431 to 502 cycles, a read followed the response
+register after a walk read 227 to 292 times, and a request on a list just
+long enough came after a pop 181 to 249 times. Each seed met both squash
+states four times, once per group, and leaked 12 to 15 entries in those
+cuts.
+
+Conservation through the list-path states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make formal-deep`` (``make -C formal deep``) proves conservation as deep
-as the first reuse of the watched entry. It first runs the reuse cover with
-a depth of up to 24 and reads the step in which the cover is reached. A
-cover reached in step ``S`` is a trace of ``S + 1`` cycles, so the
-``conservation_deep`` task then runs at depth ``S + 1``. The depth is taken
-from the design in every run, so a unit that adds a cycle of latency on the
-way of an entry moves it without an edit. The run fails if the cover is not
-reached, or if the proof ends with any status but PASS, a time-out of 30
-minutes included. It prints one line with the result, the depth, the reuse
-step, the engine and the time. The same target also runs the full-depth
+as the last list-path cover. It first runs the covers task with a depth of
+up to 24, which stops once every cover is reached, and reads the step of
+each. A cover reached in step ``S`` is a trace of ``S + 1`` cycles, so the
+``conservation_deep`` task then runs at depth ``S + 1`` for the largest
+step. The depth is taken from the design in every run, so a unit that adds
+a cycle of latency on the way of an entry moves it without an edit. The run
+fails if a cover is not reached, if one is reached no earlier than the depth
+of ``single_alloc``, or if the proof ends with any status but PASS, a
+time-out of 30 minutes included. A cover that is not reached is named in
+the result with the last step searched. The target prints one line for the
+covers, with the step of each, and one for the proof, with its depth, the
+last cover step, the engine and the time. It also runs the full-depth
 trigger-path tasks (see Trigger path), two proofs at a time, and ends with
-the count of passed and failed proofs.
+the count of passed and failed tasks.
 
 The task is not part of ``make formal``, because it alone takes longer than
 the ten minutes that the whole run may take. The figures below were measured
-by ``make formal-deep`` on a shared machine with a load average of about 13.
-The cover search took another 133 s, so the whole target took 647 s. A later
-run on the present design, at a load average of 8.1 to 12.5, took 54 s for
-the search and 218 s for the proof (see Run times and time-outs).
+by ``make formal-deep`` at a load average of 7.4 to 14.3, right after the run
+of ``make formal`` above. The whole target took 14 minutes 15 seconds.
 
-=================  ====  =====  ===============  ==========  ======
-Property           Mode  Depth  Engine           Reuse step  Time
-=================  ====  =====  ===============  ==========  ======
-conservation_deep  bmc   13     smtbmc bitwuzla  12          514 s
-=================  ====  =====  ===============  ==========  ======
+=================  =====  =====  ===============  ==========  ======
+Task               Mode   Depth  Engine           Last cover  Time
+=================  =====  =====  ===============  ==========  ======
+covers             cover  24     smtbmc bitwuzla  13          260 s
+conservation_deep  bmc    14     smtbmc bitwuzla  13          594 s
+=================  =====  =====  ===============  ==========  ======
 
-The engine was picked by running the same task at depth 13 with each
-engine, two at a time on the same machine. Bitwuzla had finished step 9
-after 48 s and step 11 after 259 s, and every other engine was stopped once
-it had fallen behind that pace, so none of them was run to the end. Every
-time is counted from the start of the task, and the row of bitwuzla is the
-run above.
+The covers task stops at step 13, once the last cover is reached, so depth
+24 is only its limit. Earlier runs of ``conservation_deep`` outside the
+make targets, with a harness that differed only in that cover, ran at depth
+14 and 15 side by side at a load average of 7.5 to 15.4. Depth 14 passed in
+761 s. Depth 15 had not finished step 14 after 21 minutes, close to the
+time-out, when it was stopped. For that reason ``pf_after_pop`` is stated
+for a request after any pop. Stated for a pop in a cycle that also grants a
+read, it was first reached in step 14, which would need depth 15.
+
+To check that the proof sees the cut, a copy of the design whose allocator
+never reports the entries that a cut leaks (``o_leak`` tied to zero) was
+run through ``conservation_deep`` at depth 14 outside the make targets. The
+assertion failed in step 13, after 246 s. Conservation at depth 12, as in
+``make formal``, cannot reach that step.
+
+Before the covers were added, the proof ran to the first reuse at depth 13.
+It took 514 s at a load average of about 13, and 218 s at 8.1 to 12.5.
+
+The engine was picked at that time, by running the task at depth 13 with
+each engine, two at a time on the same machine. Bitwuzla had finished step
+9 after 48 s and step 11 after 259 s, and every other engine was stopped
+once it had fallen behind that pace, so none of them was run to the end.
+Every time is counted from the start of the task, and the row of bitwuzla
+is the 514 s run.
 
 ================  ==========================  =========  ====================
 Engine            Last step finished, after   Run time   Result
@@ -388,9 +473,12 @@ failing task leaves its trace in ``build/formal/<property>/engine_0``.
 Left out
 --------
 
-- Walk truncations and link errors. No fault is injected into the link RAM,
-  so a free-list cut can only come from reading a word that was never
-  written, which the proofs would show as a leak or a double allocation.
+- Walk truncations.
+- Link errors that the bucket sees. The error is injected on the
+  allocator's side only, so the bucket's decoder never finds a bad word, and
+  its drop of a follow behind one (``a_follow_dropped``), its error counts
+  and the walk's view of a bad link are not checked. No fault is injected
+  into the link RAM itself.
 - A core reset after the first cycle.
 - The ingress, the trigger unit and the walk themselves. Their sides are
   modeled only by the channel rules above, so a fault in those units is not
@@ -703,9 +791,9 @@ Run times and time-outs
 
 A task that reaches its time-out fails. The time-out is 480 s for the
 list-path tasks and 540 s for the trigger-path tasks of ``make formal``, and
-30 minutes for the proofs of ``make formal-deep`` (its reuse search keeps
-480 s). Each task of ``make formal`` should take no more than about a third
-of its time-out when it runs on a lightly loaded machine, so that a loaded
+30 minutes for the covers task and the proofs of ``make formal-deep``. Each
+task of ``make formal`` should take no more than about a third of its
+time-out when it runs on a lightly loaded machine, so that a loaded
 CI machine still finishes it.
 No lightly loaded machine was at hand for the figures of this section, so
 every one of them was measured under load, which can only lengthen a run.
@@ -762,23 +850,26 @@ depth, and depth 32 runs in ``make formal-deep``. On ``trailer_bound`` no
 engine finished within 180 s, and no depth below 43 checks the bound, so
 the task runs only in ``make formal-deep``, with ``abc bmc3``.
 
-``make formal-deep`` took 7 minutes 19 seconds at a load average of 8.1 to
-12.5, right after the second run of ``make formal`` above. The time of
-``conservation_deep`` includes its reuse search, which took 54 s.
+``make formal-deep`` took 14 minutes 15 seconds at a load average of 7.4 to
+14.3, right after the run of ``make formal`` given under Results of the list
+path, which took 6 minutes at 14.5 to 17.7. The covers task runs before
+``conservation_deep`` and is timed on its own. Before the covers were
+added, the target took 7 minutes 19 seconds at 8.1 to 12.5.
 
 =================  =====  ===============  ========  ======
 Task               Depth  Engine           Time-out  Time
 =================  =====  ===============  ========  ======
-conservation_deep  13     smtbmc bitwuzla  1,800 s   273 s
-header_order_deep  32     smtbmc bitwuzla  1,800 s   226 s
-trailer_bound      44     abc bmc3         1,800 s   213 s
+covers             24     smtbmc bitwuzla  1,800 s   260 s
+conservation_deep  14     smtbmc bitwuzla  1,800 s   594 s
+header_order_deep  32     smtbmc bitwuzla  1,800 s   227 s
+trailer_bound      44     abc bmc3         1,800 s   174 s
 =================  =====  ===============  ========  ======
 
-The list-path tasks keep their depths and engine, because each took at most
-a quarter of its time-out in both runs above. Other engines were not tried
-on them, except on ``conservation_deep``, where bitwuzla was the fastest (see
-Conservation to the first reuse). The closest to its time-out is
-``conservation``, which took 326 s of its 480 s at a load average of 16 to
-18 on the design before the last changes to ``tgr_alloc``. ``make formal``
-has not been run at that load since.
-
+The list-path tasks of ``make formal`` keep their depths and engine, because
+each took at most a quarter of its time-out in the runs above. Other engines
+were not tried on them, except on ``conservation_deep`` at depth 13, where
+bitwuzla was the fastest (see Conservation through the list-path states).
+``conservation_deep`` at depth 14 took a third of its time-out. The closest
+to its time-out in ``make formal`` is ``conservation``, which took 326 s of
+its 480 s at a load average of 16 to 18 on the design before the last
+changes to ``tgr_alloc``, and 114 s at 14.5 to 17.7 on the present design.

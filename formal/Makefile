@@ -162,45 +162,84 @@ $(BUILD)/trig_twins.result: $(TRIG_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_trig
 
 # Deep proofs, run by make deep only
 
-REUSE_SEARCH := 24
+COVERS := $(shell sed -n 's/^ *f_\([a-z_]*\) : cover.*/\1/p' tgr_formal_listpath.sv)
+COVER_RESULT := $(BUILD)/covers.result
+COVER_DEPTH := $(BUILD)/covers.depth
 DEEP_RESULT := $(BUILD)/conservation_deep.result
-DEEP_RESULTS := $(DEEP_RESULT) $(foreach p,$(TRIG_DEEP_PROPERTIES),$(BUILD)/trig_$(p).result)
+DEEP_RESULTS := $(COVER_RESULT) $(DEEP_RESULT) \
+  $(foreach p,$(TRIG_DEEP_PROPERTIES),$(BUILD)/trig_$(p).result)
 
 .PHONY: deep
 
 # Run every deep proof, then count results
 deep:
 	@mkdir -p $(BUILD)
-	@rm -f $(DEEP_RESULTS)
-	@echo "formal: $(words $(DEEP_RESULTS)) deep proofs, logs in build/formal"
+	@rm -f $(DEEP_RESULTS) $(COVER_DEPTH)
+	@echo "formal: $(words $(DEEP_RESULTS)) deep tasks, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(DEEP_RESULTS) || true
 	@$(call count_results,$(DEEP_RESULTS))
 
-# Find the reuse depth by the cover, then prove conservation that deep
-# The depth follows the design, so a change of unit latency moves it
-# without an edit here. A cover that is not reached fails the run.
-$(DEEP_RESULT): $(SOURCES)
+# Search the list-path covers and note the step of the last one
+# Every cover must be reached, and within the depth of single_alloc, so that
+# the proofs see the state. A cover that is not reached fails the run with
+# the last step that was searched.
+$(COVER_RESULT): $(SOURCES)
 	@mkdir -p $(BUILD)
-	@echo "formal: searching the first reuse up to depth $(REUSE_SEARCH)"
+	@rm -f $(COVER_DEPTH)
+	@echo "formal: searching $(words $(COVERS)) list-path covers"
 	@start=$$(date +%s); \
-	sed 's/^reuse: depth .*/reuse: depth $(REUSE_SEARCH)/' listpath.sby | \
-	  sby -f -d $(BUILD)/reuse_search -T reuse > $(BUILD)/reuse_search.log 2>&1; \
-	step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\).*/\1/p' \
-	  $(BUILD)/reuse_search/logfile.txt 2>/dev/null | head -n 1); \
-	status=$$(cut -d' ' -f1 $(BUILD)/reuse_search/status 2>/dev/null); \
-	if [ "$$status" != PASS ] || [ -z "$$step" ]; then \
-	  echo "FAIL  conservation_deep  reuse cover status $${status:-none} within depth $(REUSE_SEARCH), see build/formal/reuse_search" > $@; \
+	sby -f -d $(BUILD)/covers listpath.sby covers > $(BUILD)/covers.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	log=$(BUILD)/covers/logfile.txt; \
+	status=$$(cut -d' ' -f1 $(BUILD)/covers/status 2>/dev/null); \
+	limit=$$(sed -n 's/^covers: depth //p' listpath.sby); \
+	alloc_depth=$$(sed -n 's/^single_alloc: depth //p' listpath.sby); \
+	searched=$$(sed -n 's/.*Checking cover reachability in step \([0-9][0-9]*\).*/\1/p' $$log 2>/dev/null | tail -n 1); \
+	steps=""; missing=""; beyond=""; last=-1; \
+	for cover in $(COVERS); do \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\) at .*: f_'$$cover'$$/\1/p' $$log 2>/dev/null | head -n 1); \
+	  if [ -z "$$step" ]; then missing="$$missing $$cover"; continue; fi; \
+	  steps="$${steps:+$$steps,} $$cover $$step"; \
+	  if [ $$step -gt $$last ]; then last=$$step; fi; \
+	  if [ $$step -ge $${alloc_depth:-0} ]; then beyond="$$beyond $$cover"; fi; \
+	done; \
+	engine=$$(sed -n 's/^covers: \(smtbmc\|abc\|btor\) /\1 /p' listpath.sby); \
+	detail="cover depth $$limit, $$engine, $$seconds s, steps$${steps:- none}"; \
+	if [ "$$status" = PASS ] && [ $$last -ge 0 ] && [ -z "$$missing" ] && [ -z "$$beyond" ]; then \
+	  echo "PASS  covers  $$detail" > $@; \
+	  echo $$last > $(COVER_DEPTH); \
+	elif [ -z "$(strip $(COVERS))" ]; then \
+	  echo "FAIL  covers  $$detail, status $${status:-none}, no f_ cover named in tgr_formal_listpath.sv" > $@; \
+	elif [ -n "$$missing" ]; then \
+	  echo "FAIL  covers  $$detail, status $${status:-none}, unreached$$missing, last step searched $${searched:-none}, see build/formal/covers" > $@; \
+	elif [ -n "$$beyond" ]; then \
+	  echo "FAIL  covers  $$detail, status $${status:-none}, beyond single_alloc depth $${alloc_depth:-none}:$$beyond" > $@; \
+	else \
+	  echo "FAIL  covers  $$detail, status $${status:-none}, see build/formal/covers" > $@; \
+	fi; \
+	echo "formal: finished covers ($${status:-no status}, last cover in step $$last, $$seconds s)"
+
+# Prove conservation through the step of the last cover
+# The depth follows the design, so a change of unit latency moves it
+# without an edit here.
+$(DEEP_RESULT): $(COVER_RESULT)
+	@mkdir -p $(BUILD)
+	@step=$$(cat $(COVER_DEPTH) 2>/dev/null); \
+	if [ -z "$$step" ]; then \
+	  echo "FAIL  conservation_deep  no cover depth, see build/formal/covers.result" > $@; \
+	  echo "formal: conservation_deep not started, the cover search failed"; \
 	  exit 0; \
 	fi; \
 	depth=$$((step + 1)); \
-	echo "formal: first reuse in step $$step, starting conservation_deep at depth $$depth"; \
+	echo "formal: last cover in step $$step, starting conservation_deep at depth $$depth"; \
+	start=$$(date +%s); \
 	sed 's/^conservation_deep: depth .*/conservation_deep: depth '$$depth'/' listpath.sby | \
 	  sby -f -d $(BUILD)/conservation_deep -T conservation_deep > $(BUILD)/conservation_deep.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	engine=$$(sed -n 's/^conservation_deep: \(smtbmc\|abc\|btor\) /\1 /p' listpath.sby); \
 	status=$$(cut -d' ' -f1 $(BUILD)/conservation_deep/status 2>/dev/null); \
 	proved=$$(sed -n 's/^depth //p' $(BUILD)/conservation_deep/config.sby 2>/dev/null); \
-	detail="bmc depth $$proved, reuse in step $$step, $$engine, $$seconds s"; \
+	detail="bmc depth $$proved, last cover in step $$step, $$engine, $$seconds s"; \
 	if [ "$$status" = PASS ] && [ "$$proved" = "$$depth" ]; then \
 	  echo "PASS  conservation_deep  $$detail" > $@; \
 	else \

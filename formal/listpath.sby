@@ -4,7 +4,8 @@ free_count
 single_alloc
 reuse
 invariants
-conservation_deep
+conservation_deep long
+covers long
 
 [options]
 conservation: mode bmc
@@ -18,10 +19,12 @@ reuse: depth 14
 invariants: mode bmc
 invariants: depth 12
 conservation_deep: mode bmc
-conservation_deep: depth 13
+conservation_deep: depth 14
+covers: mode cover
+covers: depth 24
 multiclock off
-~conservation_deep: timeout 480
-conservation_deep: timeout 1800
+~long: timeout 480
+long: timeout 1800
 
 [engines]
 conservation: smtbmc bitwuzla
@@ -30,6 +33,7 @@ single_alloc: smtbmc bitwuzla
 reuse: smtbmc bitwuzla
 invariants: smtbmc bitwuzla
 conservation_deep: smtbmc bitwuzla
+covers: smtbmc bitwuzla
 
 [script]
 conservation: read_slang -D TGR_SMALL -D FORMAL -D CHECK_CONSERVATION -f files.f --top tgr_formal_listpath
@@ -38,6 +42,7 @@ single_alloc: read_slang -D TGR_SMALL -D FORMAL -D CHECK_SINGLE_ALLOC -f files.f
 reuse: read_slang -D TGR_SMALL -D FORMAL -D CHECK_REUSE -f files.f --top tgr_formal_listpath
 invariants: read_slang -D TGR_SMALL -D FORMAL -D CHECK_INVARIANTS -f files.f --top tgr_formal_listpath
 conservation_deep: read_slang -D TGR_SMALL -D FORMAL -D CHECK_CONSERVATION -f files.f --top tgr_formal_listpath
+covers: read_slang -D TGR_SMALL -D FORMAL -D CHECK_COVERS -f files.f --top tgr_formal_listpath
 prep -top tgr_formal_listpath
 memory_map
 opt -fast

@@ -20,6 +20,7 @@ module tgr_formal_listpath
     input logic [NUM_GROUPS-1:0][ENTRY_W-1:0] i_wk_entry,
     input logic [NUM_GROUPS-1:0]              i_rd_valid,
     input logic [NUM_GROUPS-1:0][ENTRY_W-1:0] i_rd_entry,
+    input logic [NUM_GROUPS-1:0]              i_lnk_error,
     input logic [   GROUP_W-1:0]              i_watch_group,
     input logic [   ENTRY_W-1:0]              i_watch_entry
 );
@@ -294,6 +295,9 @@ module tgr_formal_listpath
   end
 
   // Connect per-group views
+  // An uncorrectable link word is injected on the allocator's side of an
+  // awaited prefetch response only. The bucket still follows the pointer it
+  // decoded, and the allocator squashes the reads behind the bad one.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_view
     assign op_valid[g]     = a_op_valid[g];
     assign op[g]           = a_op[g];
@@ -302,7 +306,7 @@ module tgr_formal_listpath
     assign pf_follow[g]    = a_pf_follow[g];
     assign a_pf_grant[g]   = pf_grant[g];
     assign a_lnk_next[g]   = lnk_next[g];
-    assign a_lnk_double[g] = lnk_double[g];
+    assign a_lnk_double[g] = lnk_double[g] || (i_lnk_error[g] && pf_expect[g]);
     assign pf_expect[g]    = a_pf_expect[g];
     assign sw_valid[g]     = a_sw_valid[g];
     assign sw_entry[g]     = a_sw_entry[g];
@@ -588,6 +592,14 @@ module tgr_formal_listpath
   logic [NUM_GROUPS-1:0] inv_pool_room;
   logic [NUM_GROUPS-1:0] inv_follow_source;
   logic [NUM_GROUPS-1:0] late_follow;
+  logic [NUM_GROUPS-1:0] resp_bad;
+  logic [NUM_GROUPS-1:0] inv_pf_rule;
+  logic [NUM_GROUPS-1:0] two_reads;
+  logic [NUM_GROUPS-1:0] register_follow;
+  logic [NUM_GROUPS-1:0] squash_grant;
+  logic [NUM_GROUPS-1:0] squash_behind;
+  logic [NUM_GROUPS-1:0] pf_taken;
+  logic [NUM_GROUPS-1:0] pf_after_pop;
   logic [NUM_GROUPS-1:0] inv_forward;
   logic [NUM_GROUPS-1:0] inv_s1_read;
   logic [NUM_GROUPS-1:0] inv_live_count;
@@ -631,7 +643,12 @@ module tgr_formal_listpath
     logic       [POOL_COUNT_W-1:0] pooled;
     logic                          pf_took;
     logic                          pf_took_1_r;
-    logic                          pf_took_2_r;
+    logic                          pf_live_1_r;
+    logic                          pf_live_2_r;
+    logic                          wk_took_1_r;
+    logic                          resp_good;
+    logic                          pop_1_r;
+    logic                          pf_rule;
     logic                          s1_valid;
     bucket_op_t                    s1_op;
     logic                          s1_live;
@@ -670,25 +687,55 @@ module tgr_formal_listpath
     assign inv_pool_room[g] = (pooled + reads + POOL_COUNT_W'(cut_wait) <=
                                POOL_COUNT_W'(POOL_DEPTH));
 
-    // Keep the prefetch grants of the last two cycles
+    // Keep the live prefetch reads of the last two cycles
+    // A read is live from its grant until an uncorrectable response squashes
+    // it, together with every read behind it.
     assign pf_took = pf_valid[g] && pf_grant[g];
+    assign resp_bad[g] = pf_expect[g] && a_lnk_double[g];
+    assign resp_good = pf_expect[g] && !a_lnk_double[g];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         pf_took_1_r <= 1'b0;
-        pf_took_2_r <= 1'b0;
+        pf_live_1_r <= 1'b0;
+        pf_live_2_r <= 1'b0;
+        wk_took_1_r <= 1'b0;
+        pop_1_r     <= 1'b0;
       end else begin
         pf_took_1_r <= pf_took;
-        pf_took_2_r <= pf_took_1_r;
+        pf_live_1_r <= pf_took && !resp_bad[g];
+        pf_live_2_r <= pf_live_1_r && !resp_bad[g];
+        wk_took_1_r <= wk_grant[g];
+        pop_1_r     <= resp_good;
       end
     end
 
     // Check the source of a prefetch read
-    // A read follows when a prefetch read was granted one or two cycles
-    // before and reads the head otherwise. No link word is corrupted here,
-    // so no read is squashed.
-    assign inv_follow_source[g] = !pf_took || (pf_follow[g] == (pf_took_1_r || pf_took_2_r));
+    // A read follows when a live prefetch read was granted one or two cycles
+    // before and reads the head otherwise.
+    assign inv_follow_source[g] = !pf_took || (pf_follow[g] == (pf_live_1_r || pf_live_2_r));
     assign late_follow[g] = pf_took && pf_follow[g] && !pf_took_1_r;
+
+    // Check the prefetch request against the list state
+    // The request flop must equal the rule that used to drive o_pf_valid
+    // directly: room in the pool and two list entries beyond the reads.
+    assign pf_rule = (pooled + reads < POOL_COUNT_W'(POOL_DEPTH)) && !cut_wait &&
+        (listed >= COUNT_W'(2) + COUNT_W'(reads));
+    assign inv_pf_rule[g] = (pf_valid[g] == pf_rule);
+
+    // Mark list-path states for the covers
+    // A follow of the response register is performed when the bucket raises
+    // its read enable for it, which it drops behind a bad pointer. The request
+    // after a pop is covered on a list exactly as long as the rule needs, so
+    // that one entry fewer would clear it.
+    assign two_reads[g] = read_first && read_second;
+    assign register_follow[g] = late_follow[g] && wk_took_1_r &&
+        u_bucket.g_group[g].u_group.pf_read;
+    assign squash_grant[g] = pf_took && resp_bad[g];
+    assign squash_behind[g] = read_first && resp_bad[g];
+    assign pf_taken[g] = pf_took;
+    assign pf_after_pop[g] = pop_1_r && pf_valid[g] && pf_rule &&
+        (listed == COUNT_W'(2) + COUNT_W'(reads));
 
     // Read bucket stages
     assign s1_valid = u_bucket.g_group[g].u_group.s1_valid_r;
@@ -984,6 +1031,7 @@ module tgr_formal_listpath
       assert (inv_read_alone[watch_group_r]);
       assert (inv_pool_room[watch_group_r]);
       assert (inv_follow_source[watch_group_r]);
+      assert (inv_pf_rule[watch_group_r]);
       assert (inv_forward[watch_group_r]);
       assert (inv_s1_read[watch_group_r]);
       assert (inv_live_count[watch_group_r]);
@@ -1025,6 +1073,20 @@ module tgr_formal_listpath
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (watch_uses_r == 2'd2);
+    end
+  end
+`endif
+
+`ifdef CHECK_COVERS
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      f_reuse : cover (watch_uses_r == 2'd2);
+      f_two_reads : cover (two_reads[watch_group_r]);
+      f_register_follow : cover (register_follow[watch_group_r]);
+      f_squash_grant : cover (squash_grant[watch_group_r]);
+      f_squash_behind : cover (squash_behind[watch_group_r]);
+      f_pf_taken : cover (pf_taken[watch_group_r]);
+      f_pf_after_pop : cover (pf_after_pop[watch_group_r]);
     end
   end
 `endif
@@ -1081,8 +1143,12 @@ module tgr_formal_listpath
     a_follow_source :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_invariant[g].pf_took |->
-        pf_follow[g] == (g_invariant[g].pf_took_1_r || g_invariant[g].pf_took_2_r))
+        pf_follow[g] == (g_invariant[g].pf_live_1_r || g_invariant[g].pf_live_2_r))
     else $error("tgr_formal_listpath: prefetch read of group %0d follows the wrong source", g);
+
+    a_pf_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_pf_rule[g])
+    else $error("tgr_formal_listpath: prefetch request of group %0d disagrees with its rule", g);
 
     a_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1192,6 +1258,26 @@ module tgr_formal_listpath
 
   c_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_uses_r == 2'd2);
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_cover
+    c_two_reads :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) two_reads[g]);
+
+    c_register_follow :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) register_follow[g]);
+
+    c_squash_grant :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) squash_grant[g]);
+
+    c_squash_behind :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) squash_behind[g]);
+
+    c_pf_taken :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) pf_taken[g]);
+
+    c_pf_after_pop :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) pf_after_pop[g]);
+  end
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module tb_formal_sim;
 
   localparam int RESET_CYCLES = 4;
   localparam int REPORT_EVERY = 5000;
+  localparam int STATES = 6;
 
   logic clk;
   logic rst_n;
@@ -15,6 +16,10 @@ module tb_formal_sim;
   int unsigned splices;
   int unsigned rows_freed;
   int unsigned late_follows;
+  int unsigned leaked;
+  int unsigned leak_now;
+  int unsigned state_hits[STATES];
+  logic [NUM_GROUPS-1:0] errors_left;
 
   // Harness stimulus
   logic [NUM_GROUPS-1:0] rec_valid;
@@ -32,6 +37,7 @@ module tb_formal_sim;
   logic [NUM_GROUPS-1:0][ENTRY_W-1:0] wk_entry;
   logic [NUM_GROUPS-1:0] rd_valid;
   logic [NUM_GROUPS-1:0][ENTRY_W-1:0] rd_entry;
+  logic [NUM_GROUPS-1:0] lnk_error;
   logic [GROUP_W-1:0] watch_group;
   logic [ENTRY_W-1:0] watch_entry;
 
@@ -53,6 +59,7 @@ module tb_formal_sim;
       .i_wk_entry   (wk_entry),
       .i_rd_valid   (rd_valid),
       .i_rd_entry   (rd_entry),
+      .i_lnk_error  (lnk_error),
       .i_watch_group(watch_group),
       .i_watch_entry(watch_entry)
   );
@@ -62,8 +69,24 @@ module tb_formal_sim;
     return ($urandom % 100) < percent;
   endfunction
 
+  // Name a list-path state for the report
+  function automatic string state_name(input int index);
+    case (index)
+      0: return "two prefetch reads in flight";
+      1: return "follows of the response register after a walk read";
+      2: return "reads granted with an uncorrectable response";
+      3: return "reads squashed behind an uncorrectable response";
+      4: return "prefetch requests granted";
+      default: return "prefetch requests after a pop on a list just long enough";
+    endcase
+  endfunction
+
   // Draw one cycle of stimulus
-  task automatic draw();
+  // In the second half of the run every group gets one uncorrectable link
+  // response, when two reads are in flight and a third is requested. The walk
+  // is held off in that cycle, so the third read is granted and squashed too.
+  // Each error leaks the rest of the free list, so they are kept rare.
+  task automatic draw(input logic inject);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       rec_valid[g] = chance(45);
       rec_close[g] = chance(60);
@@ -72,6 +95,12 @@ module tb_formal_sim;
       wk_entry[g]  = ENTRY_W'($urandom);
       rd_valid[g]  = chance(30);
       rd_entry[g]  = ENTRY_W'($urandom);
+      lnk_error[g] = 1'b0;
+      if (inject && errors_left[g] && u_harness.two_reads[g] && u_harness.pf_valid[g]) begin
+        lnk_error[g]   = 1'b1;
+        wk_valid[g]    = 1'b0;
+        errors_left[g] = 1'b0;
+      end
     end
     close_valid = chance(15);
     close_refs  = chance(50) ? REFS_W'(1 + ($urandom % WIN_MAX)) : '0;
@@ -89,6 +118,14 @@ module tb_formal_sim;
     forever #5 clk = ~clk;
   end
 
+  // Sum entries leaked in this cycle
+  always_comb begin
+    leak_now = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      leak_now = leak_now + 32'(u_harness.alloc_leak[g]);
+    end
+  end
+
   // Count reuse and traffic
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,11 +133,22 @@ module tb_formal_sim;
       splices       <= 0;
       rows_freed    <= 0;
       late_follows  <= 0;
+      leaked        <= 0;
+      for (int i = 0; i < STATES; i++) begin
+        state_hits[i] <= 0;
+      end
     end else begin
       watch_appends <= watch_appends + 32'(u_harness.watch_append);
       splices       <= splices + 32'($countones(u_harness.spl_take));
       rows_freed    <= rows_freed + 32'(u_harness.row_free_valid);
       late_follows  <= late_follows + 32'($countones(u_harness.late_follow));
+      leaked        <= leaked + leak_now;
+      state_hits[0] <= state_hits[0] + 32'($countones(u_harness.two_reads));
+      state_hits[1] <= state_hits[1] + 32'($countones(u_harness.register_follow));
+      state_hits[2] <= state_hits[2] + 32'($countones(u_harness.squash_grant));
+      state_hits[3] <= state_hits[3] + 32'($countones(u_harness.squash_behind));
+      state_hits[4] <= state_hits[4] + 32'($countones(u_harness.pf_taken));
+      state_hits[5] <= state_hits[5] + 32'($countones(u_harness.pf_after_pop));
     end
   end
 
@@ -116,7 +164,8 @@ module tb_formal_sim;
     watch_group = GROUP_W'($urandom);
     watch_entry = ENTRY_W'($urandom);
     rst_n       = 1'b0;
-    draw();
+    errors_left = '1;
+    draw(1'b0);
     $display("tb_formal_sim: seed %0d, watching entry %0d of group %0d, %0d cycles", seed,
              watch_entry, watch_group, cycles);
 
@@ -128,7 +177,7 @@ module tb_formal_sim;
     for (cycle = 1; cycle <= cycles; cycle++) begin
       @(posedge clk);
       #1;
-      draw();
+      draw(cycle > cycles / 2);
       if (cycle % REPORT_EVERY == 0) begin
         $display("tb_formal_sim: cycle %0d, %0d watched appends, %0d splices, %0d rows freed",
                  cycle, watch_appends, splices, rows_freed);
@@ -146,6 +195,16 @@ module tb_formal_sim;
     if (late_follows == 0) begin
       $display("tb_formal_sim: FAIL, no prefetch read followed the response register");
       $fatal(1);
+    end
+
+    // Check that every list-path state was seen
+    $display("tb_formal_sim: %0d entries leaked by free-list cuts", leaked);
+    for (int i = 0; i < STATES; i++) begin
+      $display("tb_formal_sim: %0d %s", state_hits[i], state_name(i));
+      if (state_hits[i] == 0) begin
+        $display("tb_formal_sim: FAIL, no %s", state_name(i));
+        $fatal(1);
+      end
     end
     $display("tb_formal_sim: PASS, seed %0d", seed);
     $finish;
