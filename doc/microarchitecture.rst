@@ -826,6 +826,28 @@ o_abort_sent                      out   logic                  an abort was take
                                                                bond
 ================================  ====  =====================  =============================
 
+Arrays of one bit per source are packed vectors (``[NUM_SOURCES-1:0]``) and
+``i_head`` is an unpacked array of ``frame_block_t``, as in the units of the
+instance. The same holds for the lane arrays of ``tgr_agg_bond``.
+
+The merge is one stage. It can load its output register whenever the
+register is empty or ``i_ready`` is high, and in such a cycle it pops the
+head of the source it serves and loads that block, so the stream runs at one
+block a cycle. When it is not locked on a frame, it picks among the sources
+with both ``i_frame_ready`` and ``i_head_valid`` high, or among those with
+``i_head_valid`` when none is ready. The search starts at the source after
+the one picked last, and at source 0 after a reset. A picked block without
+``last`` locks the merge on its source. The merge then pops only that source,
+whenever its head is valid and the register has room, and the pop of a block
+with ``last`` ends the lock. The pointer moves only on a pick.
+
+The merge writes the number of the source it popped into ``o_item.source``,
+whatever the head carried there. ``o_frame_sent`` and ``o_abort_sent`` are
+decoded from the output register and ``i_ready`` in the cycle the bond takes
+the block. The bond stages a block before it enters a round, so FRAMES counts
+a frame once its last block is staged, which can be before the round that
+carries the block is offered.
+
 tgr_agg_bond
 ~~~~~~~~~~~~
 
@@ -860,6 +882,135 @@ Each lane keeps a handover flag that decides the lone last marker of an
 independent lane (see ``interface.rst``). The marker count, the round count
 toward the next periodic marker round and the four PRBS-31 generators are
 held here.
+
+The bond is built from the round control in ``rtl/tgr_agg_bond.sv`` and four
+instances of ``tgr_agg_lane`` (``rtl/tgr_agg_lane.sv``), one per lane, so a
+file list that holds the bond must also hold the lane. The round control
+holds the mode in force, the staging, the commands and the marker counts.
+Each lane holds its block timing, its PRBS-31 generator, its scrambler, its
+output register, its handover flag and its independent stage.
+
+Round timing
+   Each lane counts the cycles since its block was last taken. A lane is
+   free when it offers nothing, no block is on its way to its output
+   register, no independent block is taken in that cycle and at least four
+   cycles have passed since the last take. The round control chooses a round
+   in a cycle in which every lane concerned is free. Each of those lanes then
+   registers the payload, scrambles it into its output register in the next
+   cycle and offers it in the cycle after that, which is the earliest cycle
+   the block timing allows.
+
+================================  =============================================
+Cycle                             Step
+================================  =============================================
+c                                 round chosen, payload registered in each lane
+                                  concerned, commands and AM_PERIOD read
+c + 1                             payload scrambled into the output register
+c + 2                             round offered, ``o_cmd_done`` and
+                                  ``o_marker_round`` pulse, ``o_state`` shows
+                                  the mode after the round
+================================  =============================================
+
+Round choice
+   In bonded mode, the first round in this table that applies is chosen. In
+   independent mode, only the first row applies.
+
+======================  =======================================  ==================  ==================
+Round                   Chosen when                              Lanes               Ends
+======================  =======================================  ==================  ==================
+marker round of new N   ``CMD_BOND`` in independent mode, with   0 to new N - 1      ``CMD_BOND``
+                        no ``i_ind_valid`` high
+marker round of new N   ``CMD_RESIZE`` after its last marker     0 to new N - 1      ``CMD_RESIZE``
+                        round
+last marker round       ``CMD_RESIZE`` at the frame boundary     markers on 0 to
+                                                                 N - 1, idles on
+                                                                 lanes coming on
+last marker round       ``CMD_UNBOND`` at the frame boundary     0 to N - 1          ``CMD_UNBOND``
+marker round            AM_PERIOD rounds since the last marker   0 to N - 1
+                        round, that one included
+first PRBS round        ``CMD_PRBS_ON`` at the frame boundary    0 to N - 1          ``CMD_PRBS_ON``
+PRBS round              PRBS in force, no ``CMD_PRBS_OFF``       0 to N - 1
+frame or idle round     otherwise                                0 to N - 1          ``CMD_PRBS_OFF``
+======================  =======================================  ==================  ==================
+
+Frame boundary
+   The boundary is reached when no frame is open among the blocks the bond
+   has taken, the staging is empty and no block is taken in that cycle.
+   While ``CMD_RESIZE``, ``CMD_UNBOND`` or ``CMD_PRBS_ON`` waits for it,
+   ``o_ready`` is high only while a frame is open, so a frame whose first
+   block is taken in the cycle the command arrives is finished first.
+
+Merged stream
+   ``o_ready`` is a flop. It is high in bonded mode while the staging will
+   have room, except during PRBS mode and at a frame boundary that a command
+   waits for. It rises again as soon as ``CMD_PRBS_OFF`` is seen, so the
+   round that ends the PRBS run can already carry frame blocks. It is low in
+   independent mode, also while ``CMD_BOND`` waits.
+
+Markers
+   A counter holds the rounds offered since the last marker round, that
+   round included. A marker round is due when the counter has reached
+   AM_PERIOD, read in the cycle the round is chosen, so a value written below
+   the counter makes the next round a marker round. A marker round carries
+   the number of marker rounds chosen before it since the core reset, modulo
+   65536, and a handover marker carries the count of the next one.
+
+Independent stage
+   ``o_ind_ready`` is a flop set in a cycle in which the lane is free, the
+   mode stays independent, the lane has sent its reset idle, no block is
+   prepared for the lane and either the handover flag is clear or the block
+   waiting at ``i_ind`` is raw. A block taken is loaded into the output
+   register at the same edge and offered in the next cycle. While the
+   handover flag is set the ready depends on the raw bit of the waiting
+   block. This is a registered dependence, which relies on the block being
+   held until taken, because only a scrambled block needs the marker in
+   front of it.
+
+Handover flag
+   The reset idle and every block that the lane scrambles set the flag, raw
+   independent blocks and markers without last included. It is cleared by
+   an unchanged instance block and by a marker with last set. When it is set in
+   independent mode and a scrambled block waits, the lane prepares the
+   handover marker on its own (lane number, lanes code 2, last set) and the
+   block waits behind it.
+
+Mode in force
+   ``o_state`` shows LANES as 0 in independent mode. In a resize that adds
+   lanes, LANE_ON shows the lanes that come on from the last marker round,
+   which carries their idles, and LANES changes with the marker round of the
+   new ``N``. ``i_cmd_valid`` is ignored during the two cycles between the
+   choice of a command's last round and its done pulse. A command that does
+   not apply to the mode in force, for example ``CMD_BOND`` in bonded mode
+   or ``CMD_PRBS_OFF`` outside PRBS mode, is never done and is reported by an
+   assertion.
+
+Lane outputs
+   Every lane output comes from a flop, except that ``o_lane_valid`` is
+   gated by ``i_rst_n`` as in ``tgr_lane``, so no block is offered in the
+   first cycle of a reset.
+
+The ports of ``tgr_agg_lane`` (parameter ``LANE``) are internal to the bond.
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_clk, i_rst_n                    in    logic                  clock, core reset
+i_bonded, i_bonded_nxt            in    logic                  bonded mode now and after the
+                                                               edge
+o_free                            out   logic                  lane free for a round block
+i_prep                            in    logic                  round block chosen for the
+                                                               lane
+i_prep_frame, i_prep_marker,      in    logic                  kind of the round block, idle
+i_prep_prbs                                                    when none is set
+i_prbs_restart                    in    logic                  start the generator from all
+                                                               ones
+i_frame_block                     in    ``block_t``            staged block
+i_marker_last, i_marker_lanes,    in                           marker fields
+i_marker_count
+i_ind_valid, i_ind; o_ind_ready   i/o   ``ind_block_t``        independent path, ready (reg)
+o_lane_valid, o_lane_block        out   ``[BLOCK_W-1:0]``      lane (reg)
+i_lane_ready                      in    logic                  serializer takes the block
+================================  ====  =====================  =============================
 
 tgr_agg_mode
 ~~~~~~~~~~~~
