@@ -3,6 +3,9 @@
 TOP ?= tgr_top
 RTL_F ?= rtl/tgr_top.f
 ASAP7_F ?= rtl/tgr_top_asap7.f
+QUAD_TOP := tgr_quad
+QUAD_F ?= rtl/tgr_quad.f
+QUAD_ASAP7_F ?= rtl/tgr_quad_asap7.f
 MACRO_MODELS := syn/models/fakeram_256x64.v syn/models/fakeregfile_128x64.v
 BUILD := build
 
@@ -22,16 +25,28 @@ lint:
 	$(SLANG) -f $(RTL_F)
 	@echo "lint: slang on $(ASAP7_F) with macro models"
 	$(SLANG) -f $(ASAP7_F) $(MACRO_MODELS)
+	@echo "lint: verilator on $(QUAD_F)"
+	verilator --lint-only -Wall --top-module $(QUAD_TOP) -f $(QUAD_F)
+	@echo "lint: verilator on $(QUAD_ASAP7_F) with macro models"
+	verilator --lint-only -Wall --top-module $(QUAD_TOP) -f $(QUAD_ASAP7_F) $(MACRO_MODELS)
+	@echo "lint: slang on $(QUAD_F)"
+	slang --top $(QUAD_TOP) -f $(QUAD_F)
+	@echo "lint: slang on $(QUAD_ASAP7_F) with macro models"
+	slang --top $(QUAD_TOP) -f $(QUAD_ASAP7_F) $(MACRO_MODELS)
 	@echo "lint: passed"
 
 # Elaborate in Yosys, then reject latches, loops and bad drivers
 ELAB_SCRIPT := read_slang -f $(RTL_F) --top $(TOP); hierarchy -top $(TOP); proc; flatten; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; check -assert
+QUAD_ELAB_SCRIPT := read_slang -f $(QUAD_F) --top $(QUAD_TOP); hierarchy -top $(QUAD_TOP); proc; \
+  flatten; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; check -assert
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: yosys on $(RTL_F), log in $(BUILD)/elab/elab.log"
 	yosys -q -l $(BUILD)/elab/elab.log -p '$(ELAB_SCRIPT)'
+	@echo "elab: yosys on $(QUAD_F), log in $(BUILD)/elab/elab_quad.log"
+	yosys -q -l $(BUILD)/elab/elab_quad.log -p '$(QUAD_ELAB_SCRIPT)'
 	@echo "elab: passed"
 
 test:
