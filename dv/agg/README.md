@@ -1,0 +1,158 @@
+# tgr_agg testbench
+
+The `tb_agg` testbench drives `tgr_agg` through its ports only. Four instance
+lane models feed the source ports, `tb_apb_bfm` reaches the register file,
+and the receiver model `tb_bond_rx` takes the four lanes. The expected frames
+come from the blocks that the design took from each source, sorted by a frame
+check and an instance lane decoder written from the specification, never from
+the design.
+
+| File | Contents |
+|---|---|
+| `tb_bond_rx.sv` | receiver model of the four lanes, with serializers, lane skew and stalls |
+| `tb_agg_source.sv` | instance lane model: scrambled and raw blocks, raw level, core reset |
+| `tb_agg_pkg.sv` | frame class, source settings, scrambler, PRBS-31 and block helpers |
+| `tb_agg_flip.sv` | bound into every `tgr_tmr_copy` to upset one voted copy for one edge |
+| `tb_agg.sv` | top: design, sources, receiver, expected frames, scoreboard, watchdog |
+| `tb_agg_tests.svh` | the test sequences |
+| `tb_agg.f` | file list, `rtl/tgr_agg.f` and the testbench |
+
+## Receiver model
+
+`tb_bond_rx` follows the Receiver section of the `tgr_quad` chapter in
+`doc/interface.rst`. Each lane has a serializer model that takes an offered
+block when its own ready is high, then delays the block by a skew of 0 to
+MAX_SKEW blocks before the receiver sees it. Each lane descrambles every block
+it takes. Independent lanes are decoded as the lane of one instance, and
+member lanes are aligned on their markers and read in rounds, lane 0 first.
+The bonded group checks the marker fields and counts, the periodic spacing of
+AM_PERIOD - 1 rounds, PRBS rounds and the striping rule, and rebuilds the
+merged stream. Aborted frames are delivered with their reason, so that you can
+compare them too.
+
+Because the lanes reach the receiver with different skews, a frame that
+follows a switch on one lane can be complete before an earlier frame of the
+same source on a slower lane. The receiver therefore hands frames on in the
+order in which their last blocks were offered, once no lane can still hold an
+earlier block.
+
+After an instance reset on an independent lane, the first block of the
+instance is an idle scrambled from all ones, which the lane descrambles
+wrongly. The receiver takes the first control block with its top six bits
+zero that is not a block an instance builds as that idle. Blocks sent before
+the reset still decode normally.
+
+### Ports
+
+| Port | Dir | Width | Meaning |
+|---|---|---|---|
+| `i_clk` | in | 1 | clock |
+| `i_rst_n` | in | 1 | core reset of `tgr_agg`; the receiver restarts in its first cycle |
+| `i_src_rst_n` | in | 4 | core resets of the instances |
+| `i_lane_valid` | in | 4 | block offered on each lane |
+| `i_lane_block` | in | 4 x 66 | packed array of blocks, bit 0 sent first |
+| `o_lane_ready` | out | 4 | serializer takes the block, driven at the falling edge |
+
+The model uses `tb_pkg::check` for every error and `tb_pkg::cycle` as its
+time, so your testbench must compile `dv/tb/tb_pkg.sv` and count cycles at the
+falling edge as `tb_top` does. Parameter `NAME` prefixes its messages.
+
+```systemverilog
+tb_bond_rx #(.NAME("rx")) u_rx (
+    .i_clk       (clk),
+    .i_rst_n     (agg_rst_n),
+    .i_src_rst_n (rst_n),
+    .i_lane_valid(lane_valid),
+    .i_lane_block(lane_block),
+    .o_lane_ready(lane_ready)
+);
+```
+
+### Settings
+
+You set these variables by hierarchical reference.
+
+| Variable | Reset | Meaning |
+|---|---|---|
+| `reseed(value)` | - | seeds the receiver's own generator and draws new skews |
+| `stall_percent` | 0 | share of stall periods (1 to 40 cycles) with ready low, per lane |
+| `force_stall` | 0 | lanes held with ready low |
+| `random_skew` | 1 | skew drawn at each restart; 0 for no skew |
+| `am_period` | 1024 | AM_PERIOD for the spacing check |
+| `am_period_changed` | 0 | set it with every AM_PERIOD write, so the next spacing is not checked |
+| `measure` | 0 | tags the blocks taken while it is set |
+| `log_rounds` | 0 | records every bonded round in `rounds` |
+| `verbose` | 0 | prints every arrival and round |
+
+### Results
+
+| Variable | Meaning |
+|---|---|
+| `frames[s]` | queue of `tb_agg_frame` per source, with the source field cleared; `aborted` and `reason` mark a frame closed by an abort |
+| `bonded_frames[s]`, `delivered[s]` | frames of the merged stream (aborted ones included) and frames delivered whole |
+| `aborts`, `aborts_by_reason[r]` | abort blocks |
+| `marker_rounds`, `last_marker_rounds`, `marker_offers` | marker rounds and their offer cycles |
+| `handover_markers` | lone last markers of independent lanes |
+| `frame_rounds`, `idle_rounds`, `prbs_rounds`, `slots`, `frame_slots` | bonded rounds and their slots |
+| `cut_frames`, `discarded`, `dropped_outside`, `reset_idles` | frames cut at a restart or reset, blocks discarded while awaiting resynchronization, blocks outside an event, first idles after an instance reset |
+| `errors` | rule violations, each also reported through `tb_pkg::check` |
+| `report()` | prints a summary line |
+
+The receiver reports an error for a block offered too soon or changed before
+it was taken, a round whose blocks were offered in different cycles, a marker
+that is missing, malformed or out of count, a missing periodic marker round,
+a frame block above an idle, a header or service block inside a frame, a data
+block, trailer or abort outside a frame, an abort naming another source, an
+unknown block type (named as unscrambled when its raw payload reads as a
+block), a broken PRBS-31 sequence, an alignment queue deeper than
+2 x MAX_SKEW + 1 blocks and a lane that offers a block during the core reset.
+
+## Tests
+
+You run the tests with the other tests of `dv/tests.list`, for example
+`python3 dv/run_tests.py agg_bonded`. Each test prints its progress and ends
+with `NAME: N passed, M failed`. A watchdog fails the test when no frame
+arrives for 30,000 cycles while frames are due, and a cycle limit stops every
+test.
+
+| Test | What it checks |
+|---|---|
+| `agg_bonded` | N = 1, 2 and 4 with START_LEVEL 8, 1 and 32, AM_PERIOD 1024, 16 and 100, frames of up to 47 blocks, lane stalls and skew: every frame once, in source order, unchanged but for the source field, never interleaved; FRAMES, ABORTS and MARKER_ROUNDS |
+| `agg_independent` | four independent lanes after the recovery: every lane block after the handover marker equal to the next scrambled block taken from its instance, frames sent raw during the recovery delivered on their lanes |
+| `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed |
+| `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
+| `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset |
+| `agg_core_reset` | core resets of `tgr_agg` in 11 phases of Enter, Leave, Resize, PRBS and the recovery, twice, with a random recovery target: no false frame, no frame from before the reset after it, the first idle of each lane, STATUS and a source block in the first cycle after the reset |
+| `agg_regs` | reset values, an access in the first cycle after the register reset, unmapped and unaligned addresses, read-only writes, partial strobes, out-of-range values, limits, the repair of every voted copy (nine) in SCRUBBED, COUNTER_CLEAR, and the register reset while bonded |
+| `agg_fairness` | every source always ready, 800 frames at N = 4 and N = 1: each source gets a quarter within one |
+| `agg_efficiency` | bonded non-marker slots that carry frame blocks while a source waits on a full FIFO, at N = 1, 2 and 4 and with single-block frames |
+
+## Results
+
+| Figure | Requirement | Result | Measured by |
+|---|---|---|---|
+| Bonded non-marker slots carrying frame blocks while a ready frame waits | at least 95 % | 100.00 % at N = 1, 2 and 4 over 1,998 rounds each, and at N = 4 with single-block frames | `make test` (`agg_efficiency`) |
+| Frames per source with every source always ready | a quarter within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
+
+## Known issues
+
+| Test | What is seen |
+|---|---|
+| `agg_independent_latency` | `agg_independent` with `+check_latency`. Every block of an instance reaches its independent lane 7 or more cycles after the design took it (7 to 140 cycles with lane stalls, 7 to 13 without), not in the next cycle through one register stage. |
+| `agg_reset_count` | A data block outside a frame, taken in the last cycle before a core reset of `tgr_agg`, is not counted in PROTO_ERRORS. Taken two or three cycles before the reset, it is counted. `agg_core_reset` accepts the missing count only for blocks taken in that last cycle and prints how many there were. |
+
+## Not covered
+
+- The idle that a lane sends before its first marker round when it comes on is
+  not checked; the receiver accepts the lane with or without it.
+- The merge order among ready sources is checked only through the frame
+  counts of `agg_fairness`.
+- Counter saturation, COUNTER_CLEAR in the cycle of an increment, `o_prdata`
+  outside a read access and a MODE write in the last cycle of a core reset are
+  not tested.
+- An instance reset in the cycle its frame's first block leaves the FIFO is not
+  aimed at, and the source models never send the instance PRBS mode on an
+  independent lane.
+- The first idle after an instance reset is told apart by its content, so a
+  receiver that descrambles it into a well-formed block by chance (about one
+  in 16,000) reports an error.
