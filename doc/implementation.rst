@@ -1057,3 +1057,120 @@ list chain listed under Figures. ``tgr_top`` has not been laid out as a whole, s
 reference flops within 50 ps, hold across unit boundaries and the 150 ps
 wire allowance are not checked. Only the smoke test has been run on the
 synthesized netlist, without delays and before placement.
+
+Aggregator
+~~~~~~~~~~
+
+``tgr_agg`` joins the lanes of the four instances in ``tgr_quad``. It is not
+part of ``tgr_top``, but the flow takes it as a unit of its own, alone
+against the same clock, reference flop and 30 % port budgets as the units
+of ``tgr_top``. It is the last entry of ``UNITS`` in ``syn/Makefile``, so
+``make pnr`` and ``make -C syn unit-synth`` take it after the ten units of
+``tgr_top``. You run it alone with ``PNR_UNITS=tgr_agg``, ``UNITS=tgr_agg``
+or ``PORT_UNITS=tgr_agg``. ``make synth`` still synthesizes ``tgr_top``
+only.
+
+The units in ``AGG_UNITS`` of ``syn/Makefile`` read ``syn/config_agg.mk``
+instead of ``syn/config.mk``. It includes ``syn/config.mk`` and replaces
+only ``VERILOG_FILES`` with the sources of ``rtl/tgr_agg.f``, without the
+macro models. ``syn/config.mk`` is left as it was, because it is one of the
+sources in the fingerprint of every routed unit, and any change to it would
+make every committed port report stale. ``syn/constraint.sdc`` serves
+``tgr_agg`` unchanged. ``tgr_agg`` has no macro, and its RTL does not depend
+on ``TGR_SMALL``.
+
+``make -C syn unit-timing`` times the units in ``PORT_UNITS`` after ``make
+-C syn unit-ports`` has synthesized them. It writes ``reports/1_timing.rpt``
+with the worst setup slack at WC of four kinds of path (register to
+register, input to register, register to output and input to output), the
+worst path of each kind with its fanouts and nets, and the ten worst
+register endpoints. The same figures follow after gate sizing. The target
+stops when the unit has not been synthesized or a figure is missing. Like
+the port report, the timing is taken before placement, without wire load
+and with an ideal clock, and the ports are timed against the 30 % budgets.
+
+The figures below were measured on the RTL of ``tgr_agg`` as committed with
+this document, with ``NUM_CORES=2``. ``make -C syn unit-ports
+PORT_UNITS=tgr_agg`` synthesized the unit and wrote its port report, and
+``make -C syn unit-synth UNITS=tgr_agg`` and ``make -C syn unit-timing
+PORT_UNITS=tgr_agg`` then read that netlist.
+
+====================================  ============  ==========================
+Figure                                Value         Measured by
+====================================  ============  ==========================
+Cells                                 63,116        ``make -C syn unit-synth
+                                                    UNITS=tgr_agg``
+Macros                                0             ``make -C syn unit-synth
+                                                    UNITS=tgr_agg``
+Worst slack, register to register     +1,247.7 ps   ``make -C syn unit-timing
+                                                    PORT_UNITS=tgr_agg``
+Worst slack, input to register        +812.6 ps     ``make -C syn unit-timing
+                                                    PORT_UNITS=tgr_agg``
+Worst slack, register to output       +1,170.1 ps   ``make -C syn unit-timing
+                                                    PORT_UNITS=tgr_agg``
+Worst slack, input to output          +601.3 ps     ``make -C syn unit-timing
+                                                    PORT_UNITS=tgr_agg``
+Worst slacks after sizing             unchanged     ``make -C syn unit-timing
+                                                    PORT_UNITS=tgr_agg``
+Voted registers                       3, each with  ``make -C syn tmr`` with
+                                      3 copies of   ``TOP_DIR`` and
+                                      one flop per  ``NETLIST`` set to the
+                                      bit           unit's build
+====================================  ============  ==========================
+
+The port slacks agree with ``reports/1_ports.rpt`` of ``make -C syn
+unit-ports``. Gate sizing resized no gate and inserted no buffer. Of the
+63,116 cells, 11,222 are flops, most of them the 32-entry block FIFOs of
+the four ``tgr_agg_src`` instances. The count is above the 40,000 cells
+under which every unit of ``tgr_top`` synthesizes, and the memory that the
+router needs for ``tgr_agg`` has not been measured.
+
+The worst paths of each kind are:
+
+* Register to register: from the command register of ``tgr_agg_mode``
+  (``o_cmd``) through the command decode and the round choice of
+  ``tgr_agg_bond`` to the shift of its stage registers (``stage_r``),
+  826.9 ps from the clock through 15 gates.
+* Input to register: from a type bit of ``i_src_block`` through the frame
+  check and the route choice of ``tgr_agg_src`` to its head valid register,
+  637.0 ps after the input budget.
+* Register to output: from the raw mode register of ``tgr_agg_mode``
+  (``o_raw_to_fifo``) through the ready logic of ``tgr_agg_src`` to
+  ``o_src_ready``, 288.0 ps.
+* Input to output: from ``i_rst_n`` through the reset buffer tree and the
+  gate that closes the lanes during reset to ``o_lane_valid``, 231.9 ps.
+
+The paths from an input straight to an output are listed below. In
+``tgr_quad`` they join the connections to the instances and to the register
+decode into chains.
+
+=================================================================  ===========
+Input to output                                                    Worst slack
+=================================================================  ===========
+``i_rst_n`` to ``o_lane_valid``                                    +601.3 ps
+``i_rst_n`` to ``o_src_ready``                                     +623.8 ps
+``i_rst_n`` to ``o_raw_req``                                       +626.5 ps
+``i_src_raw`` to ``o_src_ready``                                   +672.9 ps
+``i_src_rst_n`` to ``o_src_ready``                                 +675.7 ps
+``i_psel``, ``i_penable``, ``i_pwrite``, ``i_presetn`` to          +685.1 ps
+``o_prdata``
+``i_psel``, ``i_penable``, ``i_pwrite``, ``i_presetn`` to          +698.7 ps
+``o_pslverr``
+``i_presetn`` to ``o_pready``                                      +811.8 ps
+=================================================================  ===========
+
+``o_pready`` has no path from a register, and ``i_pprot`` reaches nothing.
+
+Not run for ``tgr_agg``
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``tgr_agg`` has not been laid out, so it has no routed figures, no hold
+figures and no committed port report. ``make pnr PNR_UNITS=tgr_agg`` would
+stop in ``make -C syn pnr-sta`` after the layout and the timing at each
+corner, because ``syn/boundary.py`` looks for the sources of a unit in
+``rtl/tgr_top.f`` only and refuses to give a fingerprint for ``tgr_agg``.
+For the same reason ``make pnr`` without ``PNR_UNITS`` fails on
+``tgr_agg`` after the ten units of ``tgr_top``. ``syn/boundary.tsv`` holds
+no chain of ``tgr_quad``, so the connections between ``tgr_agg`` and the
+instances are not checked. No target of the flow synthesizes or lays out
+``tgr_quad`` as a whole.

@@ -7,10 +7,15 @@ BUILD := $(REPO)/build/syn
 NUM_CORES ?= 4
 
 UNITS := tgr_ingress tgr_alloc tgr_bucket tgr_expire tgr_trig \
-         tgr_walk tgr_evb tgr_enc tgr_lane tgr_csr
+         tgr_walk tgr_evb tgr_enc tgr_lane tgr_csr tgr_agg
+# Units of tgr_quad outside tgr_top
+# These read config_agg.mk, which takes config.mk and replaces the file
+# list. config.mk stays as it is, because it is one of the sources in the
+# fingerprint of every routed unit.
+AGG_UNITS := tgr_agg
 # Units built at the reduced size
-# Every unit synthesizes to fewer than 40,000 cells at full size, so the
-# list is empty.
+# Every unit of tgr_top synthesizes to fewer than 40,000 cells at full
+# size, and tgr_agg has no reduced size, so the list is empty.
 SMALL_UNITS ?=
 FLOOR_UNIT ?= tgr_lane
 # Units taken to layout by make pnr
@@ -18,7 +23,8 @@ PNR_UNITS ?= $(UNITS)
 
 # Run the flow for one design: $(1) name, $(2) size, $(3) flow targets
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES) \
+  DESIGN_CONFIG=$(CURDIR)/$$(case " $(AGG_UNITS) " in *" $(1) "*) echo config_agg.mk;; *) echo config.mk;; esac) \
+  NUM_CORES=$(NUM_CORES) \
   DESIGN_NAME=$(1) TGR_SIZE=$(2) WORK_HOME=$(BUILD)/$(1) \
   LOG_DIR=$(BUILD)/$(1)/logs REPORTS_DIR=$(BUILD)/$(1)/reports \
   RESULTS_DIR=$(BUILD)/$(1)/results OBJECTS_DIR=$(BUILD)/$(1)/objects $(3)
@@ -26,7 +32,7 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 TOP_DIR := $(BUILD)/tgr_top
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth unit-ports \
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth unit-ports unit-timing \
         boundary floorplan clean
 
 # Refuse to run without the flow and its tools
@@ -353,6 +359,72 @@ unit-ports: check-flow
 	  $(call LATENCY_CHECK,$$ports,unit-ports); \
 	  grep -E "^latency" $$ports; \
 	  echo "unit-ports: port report in $$ports"; \
+	done
+
+# Time the register and port paths of the synthesized units in PORT_UNITS
+# Each kind of path is timed on its own at the slow corner, as synthesized
+# and again after gate sizing, with no wire load and an ideal clock.
+define UNIT_TIMING_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Collect the start and end pins of register paths
+set starts [all_registers -clock_pins]
+set ends [all_registers -data_pins]
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"]] {
+  if {[get_property $$pin is_register_clock]} {
+    lappend starts $$pin
+  } elseif {[get_property $$pin direction] == "input"} {
+    lappend ends $$pin
+  }
+}
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set kinds {}
+lappend kinds register [list -from $$starts -to $$ends] input [list -from $$inputs -to $$ends]
+lappend kinds output [list -from $$starts -to $$outputs] through [list -from $$inputs -to $$outputs]
+
+# Give the worst slack and the worst path of each kind
+proc report_kinds {stage kinds} {
+  foreach {kind points} $$kinds {
+    set worst none
+    foreach path [find_timing_paths {*}$$points -corner WC -group_path_count 1] {
+      set value [get_property $$path slack]
+      if {$$worst == "none" || $$value < $$worst} {
+        set worst $$value
+      }
+    }
+    if {$$worst != "none"} {
+      set worst [format %.1f $$worst]
+    }
+    puts "worst slack $$stage $$kind $$worst"
+  }
+  foreach {kind points} $$kinds {
+    puts "Worst $$kind path $$stage"
+    report_checks -path_delay max {*}$$points -corner WC -fields {fanout net}
+  }
+}
+
+report_kinds synthesized $$kinds
+report_checks -path_delay max -from $$starts -to $$ends -corner WC -group_path_count 10 -endpoint_path_count 1 -format end
+repair_design
+report_kinds sized $$kinds
+endef
+export UNIT_TIMING_TCL
+
+unit-timing: check-flow
+	@mkdir -p $(BUILD)
+	@printf '%s\n' "$$UNIT_TIMING_TCL" > $(BUILD)/unit_timing.tcl
+	@for unit in $(PORT_UNITS); do \
+	  size=$$(case " $(SMALL_UNITS) " in *" $$unit "*) echo small;; *) echo full;; esac); \
+	  test -f $(BUILD)/$$unit/results/1_synth.odb || { echo "unit-timing: $$unit is not synthesized, run unit-ports first"; exit 1; }; \
+	  echo "unit-timing: $$unit, log in $(BUILD)/$$unit/logs"; \
+	  $(call ORFS,$$unit,$$size,run RUN_SCRIPT=$(BUILD)/unit_timing.tcl RUN_LOG_NAME_STEM=1_timing) > /dev/null || exit 1; \
+	  report=$(BUILD)/$$unit/reports/1_timing.rpt; \
+	  grep -v -e "STA-1111" -e "STA-1140" -e "^read_liberty" $(BUILD)/$$unit/logs/1_timing.log > $$report; \
+	  grep -E "^worst slack" $$report; \
+	  test $$(grep -c "^worst slack" $$report) -eq 8 || { echo "unit-timing: $$report is incomplete"; exit 1; }; \
+	  echo "unit-timing: report in $$report"; \
 	done
 
 # Check every connection between units against the port reports
