@@ -50,14 +50,21 @@ def keep_worst(table, key, slack):
 
 def unit_sources(unit):
     """Return the files that the layout of a unit is built from, in path order."""
-    with open(os.path.join(REPO, "rtl", "tgr_top.f")) as handle:
+    # Take a block with a file list of its own from that list
+    own_list = os.path.join(REPO, "rtl", f"{unit}.f")
+    file_list = own_list if unit != "tgr_top" and os.path.exists(own_list) else \
+        os.path.join(REPO, "rtl", "tgr_top.f")
+    with open(file_list) as handle:
         listed = [line.strip() for line in handle if line.strip().endswith(".sv")]
     modules = {os.path.basename(path)[:-3]: path for path in listed}
     if unit not in modules:
-        sys.exit(f"boundary: {unit} is not a module of rtl/tgr_top.f")
+        sys.exit(f"boundary: {unit} is not a module of {os.path.relpath(file_list, REPO)}")
+    configs = ["syn/config.mk", "syn/constraint.sdc"]
+    if file_list == own_list:
+        configs.append(f"syn/config_{unit[len('tgr_'):]}.mk")
 
     # Follow the instances down from the unit
-    found = {"tgr_pkg", unit}
+    found = {module for module in modules if module.endswith("_pkg")} | {unit}
     pending = [unit]
     while pending:
         with open(os.path.join(REPO, modules[pending.pop()])) as handle:
@@ -66,7 +73,7 @@ def unit_sources(unit):
             if module not in found and re.search(rf"\b{module}\s*(#|\w+\s*[(\[])", text):
                 found.add(module)
                 pending.append(module)
-    return sorted([modules[module] for module in found] + ["syn/config.mk", "syn/constraint.sdc"])
+    return sorted([modules[module] for module in found] + configs)
 
 
 def fingerprint(unit, since=None):
