@@ -184,6 +184,15 @@ module tb_agg;
   longint unsigned lane_offer[NUM_LANES];
   bit lane_prev_valid[NUM_LANES];
   bit lane_prev_ready[NUM_LANES];
+  bit new_offer[NUM_LANES];
+  logic [63:0] offered[NUM_LANES];
+  bit group_seen = 0;
+  int group_seen_lanes = 0;
+  int last_group_lanes = 0;
+  longint unsigned last_round_cycle = 0;
+  bit lane0_after_last = 0;
+  longint unsigned came_on_idle[NUM_LANES];
+  int came_on_checks = 0;
 
   // Cycles in which a source waited on a full FIFO
   bit waiting_at[longint unsigned];
@@ -221,6 +230,8 @@ module tb_agg;
       lane_offer[k] = 0;
       lane_prev_valid[k] = 0;
       lane_prev_ready[k] = 0;
+      new_offer[k] = 0;
+      came_on_idle[k] = 0;
     end
   end
 
@@ -462,7 +473,13 @@ module tb_agg;
     logic [SCRAMBLER_W-1:0] state;
     longint unsigned taken_cycle;
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (lane_valid[k] && !(lane_prev_valid[k] && !lane_prev_ready[k])) lane_offer[k] = cycle;
+      new_offer[k] = 0;
+      if (lane_valid[k] && !(lane_prev_valid[k] && !lane_prev_ready[k])) begin
+        lane_offer[k] = cycle;
+        new_offer[k] = agg_rst_n;
+        state = monitor_state[k];
+        offered[k] = descramble(lane_block[k][BLOCK_W-1:2], state);
+      end
       lane_prev_valid[k] = lane_valid[k];
       lane_prev_ready[k] = lane_ready[k];
       if (agg_rst_n && lane_valid[k] && lane_ready[k]) begin
@@ -514,7 +531,53 @@ module tb_agg;
         end
       end
     end
+    check_lane_states();
   end
+
+  // Lanes that are off offer nothing, and a lane that comes on sends an idle
+  // in the last marker round of the old group
+  function automatic void check_lane_states();
+    bit last_round;
+    logic [63:0] payload;
+    last_round = 0;
+    if (!agg_rst_n) begin
+      group_seen = 0;
+      lane0_after_last = 0;
+    end else if (new_offer[0]) begin
+      payload = offered[0];
+      if (is_marker(lane_block[0][1:0], payload) && !payload[MARKER_LAST_BIT]) begin
+        if (lane0_after_last && code_lanes(payload[11:10]) > last_group_lanes) begin
+          for (int k = last_group_lanes; k < code_lanes(payload[11:10]); k++) begin
+            came_on_checks++;
+            check(came_on_idle[k] == last_round_cycle, $sformatf(
+                  "lane %0d joins a group of %0d lanes without an idle in the last marker round",
+                  k, code_lanes(payload[11:10])));
+          end
+        end
+        group_seen = 1;
+        group_seen_lanes = code_lanes(payload[11:10]);
+      end else if (is_marker(lane_block[0][1:0], payload) && group_seen) begin
+        last_round = 1;
+        group_seen = 0;
+        last_group_lanes = group_seen_lanes;
+        last_round_cycle = cycle;
+      end
+      lane0_after_last = last_round;
+    end
+    for (int k = 1; k < NUM_LANES; k++) begin
+      if (!new_offer[k]) continue;
+      if (group_seen && k >= group_seen_lanes) begin
+        check(0, $sformatf("lane %0d offers a block while bonded on %0d lanes", k,
+                           group_seen_lanes));
+      end
+      if (last_round && k >= last_group_lanes) begin
+        check(is_idle(lane_block[k][1:0], offered[k]), $sformatf(
+              "lane %0d offers %016h with the last marker round of %0d lanes, not an idle", k,
+              offered[k], last_group_lanes));
+        came_on_idle[k] = cycle;
+      end
+    end
+  endfunction
 
   // Idle scrambled from the all-ones state
   function automatic logic [63:0] reset_idle_wire();

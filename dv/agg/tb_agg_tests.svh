@@ -113,6 +113,8 @@
     wait_cycles(2000);
     drain("mode changes");
     check(u_rx.groups >= 8, $sformatf("only %0d bonded groups formed", u_rx.groups));
+    check(came_on_checks > 0, "no lane came on in a resize");
+    info($sformatf("%0d lanes came on in a resize", came_on_checks));
     check(u_rx.prbs_rounds > 0, "no PRBS round seen");
     check_counters("agg_mode_change");
   endtask

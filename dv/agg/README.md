@@ -98,6 +98,12 @@ You set these variables by hierarchical reference.
 | `errors` | rule violations, each also reported through `tb_pkg::check` |
 | `report()` | prints a summary line |
 
+Besides the receiver, the testbench watches the lanes as they are offered.
+It checks that lanes above the group offer nothing while bonded, that a lane
+coming on in a resize sends an idle in the last marker round of the old
+group, and that the first block of every lane after a core reset is the idle
+scrambled from all ones.
+
 The receiver reports an error for a block offered too soon or changed before
 it was taken, a round whose blocks were offered in different cycles, a marker
 that is missing, malformed or out of count, a missing periodic marker round,
@@ -119,7 +125,7 @@ test.
 |---|---|
 | `agg_bonded` | N = 1, 2 and 4 with START_LEVEL 8, 1 and 32, AM_PERIOD 1024, 16 and 100, frames of up to 47 blocks, lane stalls and skew: every frame once, in source order, unchanged but for the source field, never interleaved; FRAMES, ABORTS and MARKER_ROUNDS |
 | `agg_independent` | four independent lanes after the recovery: every lane block after the handover marker equal to the next scrambled block taken from its instance, frames sent raw during the recovery delivered on their lanes |
-| `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed |
+| `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
 | `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
 | `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset |
 | `agg_core_reset` | core resets of `tgr_agg` in 11 phases of Enter, Leave, Resize, PRBS and the recovery, twice, with a random recovery target: no false frame, no frame from before the reset after it, the first idle of each lane, STATUS and a source block in the first cycle after the reset |
@@ -143,8 +149,6 @@ test.
 
 ## Not covered
 
-- The idle that a lane sends before its first marker round when it comes on is
-  not checked; the receiver accepts the lane with or without it.
 - The merge order among ready sources is checked only through the frame
   counts of `agg_fairness`.
 - Counter saturation, COUNTER_CLEAR in the cycle of an increment, `o_prdata`
