@@ -159,4 +159,4 @@ test.
   independent lane.
 - The first idle after an instance reset is told apart by its content, so a
   receiver that descrambles it into a well-formed block by chance (about one
-  in 16,000) reports an error.
+  in 26,000 resets) reports an error.
