@@ -685,9 +685,13 @@ Merged stream (tgr_agg_merge to tgr_agg_bond)
 
 Independent path (tgr_agg_src k to lane k of tgr_agg_bond)
    valid/ready, ``ind_block_t``. ``raw`` set means that lane k must scramble
-   the payload. ``o_ind_ready[k]`` (reg) is high only when lane k can offer
-   the block in the next cycle within the block timing rule, so a block
-   passes one register stage.
+   the payload. ``tgr_agg_src`` passes the block of the instance and its raw
+   level through without a register, and ``o_ind_ready[k]`` (reg) is high
+   only when lane k can offer the block in the next cycle within the block
+   timing rule. A block taken from the instance is loaded into the lane
+   output register at the edge of its transfer and offered in the next
+   cycle, so it passes one register stage. The instance holds a block until
+   it is taken, which keeps the valid and the data of this path stable.
 
 Lane commands (tgr_agg_mode to tgr_agg_bond)
    ``i_cmd_valid`` with ``i_cmd`` (``bond_cmd_t``) is held until the one-cycle
@@ -695,9 +699,10 @@ Lane commands (tgr_agg_mode to tgr_agg_bond)
    merged stream is reached: for ``CMD_RESIZE``, ``CMD_UNBOND`` and
    ``CMD_PRBS_ON`` it takes further blocks from the merge only while a frame
    is open, issues the rounds of its staging buffer, and then issues the
-   command's rounds. ``CMD_BOND`` waits until every independent lane stage
-   has no block and no handover marker left to offer. ``o_cmd_done`` pulses
-   in the cycle the last round of the command is offered:
+   command's rounds. ``CMD_BOND`` waits until no instance block waits on the
+   independent path and no lane has a block or a handover marker left to
+   offer. ``o_cmd_done`` pulses in the cycle the last round of the command is
+   offered:
    the marker round for ``CMD_BOND`` and ``CMD_RESIZE``, the last marker round
    for ``CMD_UNBOND``, the first PRBS round for ``CMD_PRBS_ON``, and the first
    round after PRBS that is neither PRBS nor a marker round for
@@ -731,8 +736,10 @@ o_head_valid, o_head; i_pop       o/i   ``frame_block_t``      FIFO head (reg)
 o_frame_ready                     out   logic                  oldest unstarted frame ready
                                                                (reg)
 o_empty                           out   logic                  FIFO empty (reg)
-o_ind_valid, o_ind; i_ind_ready   o/i   ``ind_block_t``        independent path
-o_proto_error                     out   logic                  protocol error pulse
+o_ind_valid, o_ind; i_ind_ready   o/i   ``ind_block_t``        independent path, the
+                                                               instance block passed through
+o_proto_error                     out   logic                  protocol error pulse, in the
+                                                               cycle of the transfer
 ================================  ====  =====================  =============================
 
 The FIFO holds SRC_DEPTH blocks in flops. ``o_head`` is a register that
@@ -742,8 +749,11 @@ or from the block written in the same cycle when the FIFO held one block.
 ``i_raw_to_fifo``, ``i_scr_route``, ``i_ind_ready`` and flops of the unit,
 and never from ``i_valid`` or ``i_block``. For a FIFO-bound block it is the
 inverse of a registered full flag, so a place freed by a pop can be taken in
-the cycle after the pop. The independent path is one register. It takes a
-block when it is empty or when ``i_ind_ready`` is high.
+the cycle after the pop. The independent path has no register in this unit.
+``o_ind_valid`` is ``i_valid`` of a block routed to the lane, gated by both
+resets, ``o_ind`` is ``i_block`` with ``i_raw``, and for such a block
+``o_ready`` is ``i_ind_ready``. The block is taken exactly when the lane
+loads it into its output register.
 
 Every output marked (reg) shows the state after the clock edge, so you see
 the effect of an edge in the cycle that follows it.
@@ -757,9 +767,13 @@ pop                               next block on ``o_head``, or ``o_head_valid``
                                   low
 block that makes a frame ready    ``o_frame_ready`` high, when that frame is
                                   the oldest one not started
-block in error                    ``o_proto_error`` high for one cycle
-block for the independent path    ``o_ind_valid`` high, ``o_ind``
 ================================  ==============================================
+
+``o_proto_error`` is decoded from the transfer and is high in the cycle the
+block in error is taken. The register file registers it, so a block in error
+taken in the last cycle before a core reset of ``tgr_agg`` is counted,
+although the units are reset in the next cycle. The pulse needs no gating
+in the reset, because no block is taken then.
 
 ``o_frame_ready`` compares with ``i_start_level`` as it stands at the edge,
 so a new START_LEVEL shows in the cycle after it arrives. The unit decides
@@ -787,9 +801,9 @@ Source reset details
    block, the abort with ``ABORT_SOURCE_RESET``, which also replaces the
    frame's own trailer or abort when that was still in the FIFO. The merge
    may pop the abort during the reset. ``o_frame_ready`` stays low while
-   the reset lasts, because the abort belongs to the started frame. The
-   independent register is cleared by ``i_rst_n`` only, so a block that it
-   took before a source reset is still offered.
+   the reset lasts, because the abort belongs to the started frame. A block
+   that the lane took before a source reset is already in the lane output
+   register and is still offered.
 
 Other inputs
    ``i_pop`` is ignored while ``o_head_valid`` is low, and the value 3 of
@@ -797,12 +811,14 @@ Other inputs
    both.
 
 The assertions at the end of the module check that the FIFO never overflows
-or underflows, that ``o_head`` and ``o_ind`` stay valid and unchanged until
-taken, that only blocks offered with ``i_raw`` high enter the FIFO, that a
-block on the independent path carries the ``i_raw`` of its transfer, that
-``o_frame_ready`` is high only with a head block, that a head block opens a
-frame exactly when no frame is being popped, and that the source field is
-written and nothing else changed.
+or underflows, that ``o_head`` stays valid and unchanged until popped, that
+``o_ind`` stays valid and unchanged until taken outside a source reset (the
+instance holds its block and no route changes under it), that only blocks
+offered with ``i_raw`` high enter the FIFO, that the lane takes a block
+exactly with a transfer routed to it, that a protocol error comes only with
+a transfer, that ``o_frame_ready`` is high only with a head block, that a
+head block opens a frame exactly when no frame is being popped, and that the
+source field is written and nothing else changed.
 
 tgr_agg_merge
 ~~~~~~~~~~~~~
@@ -960,11 +976,19 @@ Independent stage
    mode stays independent, the lane has sent its reset idle, no block is
    prepared for the lane and either the handover flag is clear or the block
    waiting at ``i_ind`` is raw. A block taken is loaded into the output
-   register at the same edge and offered in the next cycle. While the
-   handover flag is set the ready depends on the raw bit of the waiting
-   block. This is a registered dependence, which relies on the block being
-   held until taken, because only a scrambled block needs the marker in
-   front of it.
+   register at the same edge and offered in the next cycle. This is the only
+   register between the instance and the lane. While the handover flag is
+   set the ready depends on the raw bit of the waiting block. This is a
+   registered dependence, which relies on the instance holding its block
+   and its level until the block is taken, because only a scrambled block
+   needs the marker in front of it.
+
+   A lane is free four cycles after a take, so ``o_ind_ready`` rises five
+   cycles after the serializer takes the previous block, and a block taken
+   then is offered six cycles after that take. An instance that offers a
+   block every six cycles, on a lane whose serializer takes every block in
+   the cycle it is offered, is therefore never held back except by a
+   handover marker.
 
 Handover flag
    The reset idle and every block that the lane scrambles set the flag, raw
@@ -1076,11 +1100,12 @@ In the core reset the controller loads the recovery phase and its routing
 from MODE, as the instance lane loads its raw level from the request. The
 recovery therefore takes its target from MODE as it stands in the last cycle
 of the reset, and the first cycle after the reset already routes by that
-target. A source takes a raw block into its own independent stage even while
-the lane is not ready, so a target read one cycle later could not route the
-blocks of that first cycle. This differs from ``interface.rst`` only when a
-MODE write has its access phase in the last cycle of the core reset. That
-write is applied by the steps after the recovery.
+target. A raw block bound for a FIFO and a scrambled block, which is
+dropped, are taken in the first cycle after the reset, so a target read one
+cycle later could not route the blocks of that first cycle. This differs
+from ``interface.rst`` only when a MODE write has its access phase in the
+last cycle of the core reset. That write is applied by the steps after the
+recovery.
 
 ``o_status`` is a register. BONDED, LANES, PRBS and CHANGE follow the
 controller and change together. RAW and LANE_ON show the levels and

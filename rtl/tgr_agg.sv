@@ -239,8 +239,6 @@ module tgr_agg
     logic to_fifo;
     logic lane_take_r;
     logic scr_take_r;
-    logic raw_take_r;
-    logic fifo_take_r;
     logic [BLOCK_W-1:0] block_r;
 
     assign take    = i_src_valid[source] && o_src_ready[source];
@@ -248,12 +246,9 @@ module tgr_agg
     assign to_lane = i_src_raw[source] ? !raw_to_fifo : (scr_route == SCR_LANE);
 
     always_ff @(posedge i_clk) begin
-      lane_take_r <= i_rst_n && i_src_rst_n[source] && take && to_lane;
-      scr_take_r <= i_rst_n && i_src_rst_n[source] && take && !i_src_raw[source] && to_lane;
-      raw_take_r <= i_rst_n && i_src_rst_n[source] && take && i_src_raw[source] && to_lane;
-      fifo_take_r <= i_rst_n && i_src_rst_n[source] && take && to_fifo &&
-          !(ind_valid[source] && !ind_ready[source]);
-      block_r <= i_src_block[source];
+      lane_take_r <= i_rst_n && take && to_lane;
+      scr_take_r  <= i_rst_n && take && to_lane && !i_src_raw[source];
+      block_r     <= i_src_block[source];
     end
 
     // Scrambled blocks wait while the lanes are bonded
@@ -262,26 +257,39 @@ module tgr_agg
                      !i_src_raw[source] && scr_route == SCR_HOLD |-> !o_src_ready[source])
     else $error("tgr_agg: scrambled block of source %0d taken while held", source);
 
-    // Blocks bound for a lane reach it unchanged, with the raw mark of their level
+    // Blocks bound for a lane go into its output register in the cycle they
+    // are taken, unchanged and with the raw mark of their level
     a_lane_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     lane_take_r |-> ind_valid[source] && ind[source].block == block_r)
+                     take && to_lane |-> ind_valid[source] && ind_ready[source] &&
+                     ind[source].block == i_src_block[source])
     else $error("tgr_agg: block of source %0d changed on its way to the lane", source);
 
-    a_scr_unmarked :
+    a_lane_mark :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     scr_take_r |-> !ind[source].raw)
-    else $error("tgr_agg: scrambled block of source %0d marked raw", source);
+                     ind_valid[source] |-> ind[source].raw == i_src_raw[source])
+    else $error("tgr_agg: block of source %0d sent to its lane with the wrong raw mark", source);
 
-    a_raw_mark :
+    a_lane_own_take :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     raw_take_r |-> ind[source].raw)
-    else $error("tgr_agg: raw block of source %0d sent to its lane without the raw mark", source);
+                     ind_valid[source] && ind_ready[source] |-> take && to_lane)
+    else $error("tgr_agg: lane took a block that source %0d did not hand over", source);
+
+    // One register stage from the instance to its lane
+    a_lane_next_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     lane_take_r |-> o_lane_valid[source])
+    else $error("tgr_agg: block of source %0d not offered in the cycle after its transfer", source);
+
+    a_lane_unchanged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     scr_take_r |-> o_lane_block[source] == block_r)
+    else $error("tgr_agg: scrambled block of source %0d changed on its lane", source);
 
     // Blocks bound for a FIFO never enter the independent path
     a_fifo_not_lane :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     fifo_take_r |-> !ind_valid[source])
+                     take && to_fifo |-> !ind_valid[source])
     else $error("tgr_agg: FIFO-bound block of source %0d on the independent path", source);
   end
 `endif

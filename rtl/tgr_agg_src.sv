@@ -63,7 +63,6 @@ module tgr_agg_src
   logic to_fifo;
   logic to_ind;
   logic route_ready;
-  logic ind_space;
 
   // Frame check
   logic [TYPE_W-1:0] block_type;
@@ -78,7 +77,6 @@ module tgr_agg_src
   logic proto_error;
   logic open_r;
   logic open_nxt;
-  logic proto_error_r;
   entry_t push_entry;
   logic push;
   logic push_first;
@@ -115,31 +113,26 @@ module tgr_agg_src
   logic frame_ready_r;
   logic frame_ready_nxt;
 
-  // Independent path
-  logic ind_valid_r;
-  ind_block_t ind_r;
-  logic ind_take;
-
   // Route the block
-  assign to_fifo   = i_raw && i_raw_to_fifo;
-  assign to_ind    = i_raw ? !i_raw_to_fifo : (i_scr_route == SCR_LANE);
-  assign ind_space = !ind_valid_r || i_ind_ready;
+  // A block bound for the lane is passed on without a register here, so the
+  // lane output register is its only stage and the lane ready decides.
+  assign to_fifo = i_raw && i_raw_to_fifo;
+  assign to_ind  = i_raw ? !i_raw_to_fifo : (i_scr_route == SCR_LANE);
 
   always_comb begin
     if (i_raw) begin
-      route_ready = i_raw_to_fifo ? !full_r : ind_space;
+      route_ready = i_raw_to_fifo ? !full_r : i_ind_ready;
     end else begin
       unique case (i_scr_route)
-        SCR_LANE: route_ready = ind_space;
+        SCR_LANE: route_ready = i_ind_ready;
         SCR_DROP: route_ready = 1'b1;
         default:  route_ready = 1'b0;
       endcase
     end
   end
 
-  assign o_ready    = i_rst_n && i_src_rst_n && route_ready;
-  assign take       = i_valid && o_ready;
-  assign ind_take   = take && to_ind;
+  assign o_ready = i_rst_n && i_src_rst_n && route_ready;
+  assign take    = i_valid && o_ready;
 
   // Decode the block type
   assign block_type = i_block.payload[TYPE_W-1:0];
@@ -280,7 +273,6 @@ module tgr_agg_src
       open_started_r <= 1'b0;
       open_length_r  <= '0;
       frame_ready_r  <= 1'b0;
-      proto_error_r  <= 1'b0;
     end else begin
       wr_ptr_r       <= wr_ptr_nxt;
       second_ptr_r   <= second_ptr_nxt;
@@ -294,7 +286,6 @@ module tgr_agg_src
       open_started_r <= open_started_nxt;
       open_length_r  <= open_length_nxt;
       frame_ready_r  <= frame_ready_nxt;
-      proto_error_r  <= proto_error;
     end
   end
 
@@ -308,24 +299,6 @@ module tgr_agg_src
     end
   end
 
-  // Hold the independent block
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ind_valid_r <= 1'b0;
-    end else if (ind_take) begin
-      ind_valid_r <= 1'b1;
-    end else if (i_ind_ready) begin
-      ind_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ind_take) begin
-      ind_r.raw   <= i_raw;
-      ind_r.block <= i_block;
-    end
-  end
-
   // Drive the outputs
   assign o_head_valid    = head_valid_r;
   assign o_head.source   = SOURCE_ID;
@@ -334,9 +307,10 @@ module tgr_agg_src
   assign o_head.block    = head_r.block;
   assign o_frame_ready   = frame_ready_r;
   assign o_empty         = empty_r;
-  assign o_ind_valid     = ind_valid_r;
-  assign o_ind           = ind_r;
-  assign o_proto_error   = proto_error_r;
+  assign o_ind_valid     = i_valid && i_rst_n && i_src_rst_n && to_ind;
+  assign o_ind.raw       = i_raw;
+  assign o_ind.block     = i_block;
+  assign o_proto_error   = proto_error;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -387,25 +361,22 @@ module tgr_agg_src
   ))
   else $error("tgr_agg_src: head changed before the pop");
 
+  // The instance holds a waiting block, and no route changes under it
   a_ind_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n)
                    o_ind_valid && !i_ind_ready |=> o_ind_valid && $stable(
       o_ind
   ))
-  else $error("tgr_agg_src: independent block changed before it was taken");
+  else $error("tgr_agg_src: independent block changed or withdrawn before it was taken");
 
   a_fifo_raw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> take && i_raw)
   else $error("tgr_agg_src: scrambled block written to the FIFO");
 
-  a_ind_raw :
+  a_ind_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ind_take |=> o_ind_valid && (o_ind.raw == $past(
-      i_raw
-  )) && (o_ind.block == $past(
-      i_block
-  )))
-  else $error("tgr_agg_src: independent block not passed with its raw level");
+                   (o_ind_valid && i_ind_ready) == (take && to_ind))
+  else $error("tgr_agg_src: independent block passed without its own transfer");
 
   a_ready_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_ready |-> o_head_valid)
@@ -437,6 +408,10 @@ module tgr_agg_src
   a_complete_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r <= count_r)
   else $error("tgr_agg_src: more complete frames than blocks");
+
+  a_error_take :
+  assert property (@(posedge i_clk) o_proto_error |-> take && i_rst_n && i_src_rst_n)
+  else $error("tgr_agg_src: protocol error without a transfer");
 
   a_abort_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_abort |-> open_r)
