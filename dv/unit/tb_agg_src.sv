@@ -43,11 +43,8 @@ module tb_agg_src;
   frame_block_t model_fifo[$];
   bit model_open = 0;
   bit model_started = 0;
-  bit model_ind_valid = 0;
-  ind_block_t model_ind;
   bit model_error = 0;
   bit model_frame_ready = 0;
-  ind_block_t ind_expect[$];
   bit offer_taken = 0;
 
   // Tallies
@@ -283,14 +280,19 @@ module tb_agg_src;
     return (model_fifo.size() - index) >= int'(start_level);
   endfunction
 
+  // Model: block routed to the lane
+  function automatic bit model_to_lane();
+    return raw ? !raw_to_fifo : (scr_route == SCR_LANE);
+  endfunction
+
   // Model: ready offered to the instance
+  // A block bound for the lane passes straight through, so the lane ready
+  // decides.
   function automatic bit model_ready();
-    bit ind_space;
-    ind_space = !model_ind_valid || ind_ready;
     if (!rst_n || !src_rst_n) return 0;
-    if (raw) return raw_to_fifo ? (model_fifo.size() < SRC_DEPTH) : ind_space;
+    if (raw) return raw_to_fifo ? (model_fifo.size() < SRC_DEPTH) : ind_ready;
     unique case (scr_route)
-      SCR_LANE: return ind_space;
+      SCR_LANE: return ind_ready;
       SCR_DROP: return 1;
       default:  return 0;
     endcase
@@ -306,11 +308,18 @@ module tb_agg_src;
     end
     check(frame_ready == model_frame_ready, $sformatf(
           "frame ready %0d, model %0d", frame_ready, model_frame_ready));
-    check(ind_valid == model_ind_valid, "independent valid");
-    if (ind_valid && model_ind_valid) begin
-      check(ind == model_ind, $sformatf("independent block %h, model %h", ind, model_ind));
+  endfunction
+
+  // Compare the outputs decoded from the offered block
+  function automatic void check_passed_through();
+    bit expect_ind;
+    expect_ind = valid && rst_n && src_rst_n && model_to_lane();
+    check(ind_valid == expect_ind, $sformatf("independent valid %0d, model %0d", ind_valid,
+                                             expect_ind));
+    if (ind_valid && expect_ind) begin
+      check(ind.block == block && ind.raw == raw, $sformatf(
+            "independent block %h, offered %h with raw %0d", ind, block, raw));
     end
-    check(proto_error == model_error, "protocol error pulse");
   endfunction
 
   // Run one cycle: outputs checked, inputs driven, model advanced
@@ -351,6 +360,7 @@ module tb_agg_src;
     #1;
 
     check(ready == model_ready(), $sformatf("ready %0d, model %0d", ready, model_ready()));
+    check_passed_through();
     take = valid && model_ready();
     if (valid && !model_ready() && raw && raw_to_fifo && rst_n && src_rst_n) full_stalls++;
 
@@ -360,17 +370,10 @@ module tb_agg_src;
       model_fifo.delete();
       model_open = 0;
       model_started = 0;
-      model_ind_valid = 0;
-      ind_expect.delete();
       model_frame_ready = 0;
     end else begin
       popped = pop && model_fifo.size() != 0;
       was_started = model_started;
-      if (model_ind_valid && ind_ready) begin
-        model_ind_valid = 0;
-        check(ind_expect.size() != 0 && ind == ind_expect[0], "independent block order");
-        if (ind_expect.size() != 0) void'(ind_expect.pop_front());
-      end
       if (popped) begin
         popped_block  = model_fifo.pop_front();
         model_started = !popped_block.last;
@@ -391,11 +394,8 @@ module tb_agg_src;
         model_open = 0;
         if (model_started) model_fifo.push_back(abort_block(ABORT_SOURCE_RESET));
       end else if (take) begin
-        if (raw ? !raw_to_fifo : scr_route == SCR_LANE) begin
-          model_ind_valid = 1;
-          model_ind.raw   = raw;
-          model_ind.block = block;
-          ind_expect.push_back(model_ind);
+        if (model_to_lane()) begin
+          check(ind_valid && ind_ready, "lane block taken without the lane");
           ind_blocks++;
         end else if (raw) begin
           model_write(block);
@@ -406,6 +406,8 @@ module tb_agg_src;
       end
       model_frame_ready = model_ready_now();
     end
+    check(proto_error == model_error, $sformatf("protocol error pulse %0d, model %0d",
+                                                proto_error, model_error));
     if (take) begin
       void'(pending.pop_front());
     end
@@ -690,7 +692,7 @@ module tb_agg_src;
     drain_input();
     ind_ready_percent = 100;
     run(3);
-    check(ind_expect.size() == 0, "every independent block taken");
+    check(pending.size() == 0 && !ind_valid, "every independent block taken");
 
     scr_route = SCR_HOLD;
     pending.push_back(data_block());
@@ -747,10 +749,12 @@ module tb_agg_src;
       endcase
       if (raw == 1'b0 && scr_route == SCR_HOLD) scr_route = SCR_DROP;
     end
+    // Let the offered block go, as an instance holds it until taken
+    pending.delete();
+    ind_ready_percent = 100;
+    drain_input();
     raw = 1'b1;
     raw_to_fifo = 1'b1;
-    pending.delete();
-    valid = 1'b0;
     drain_fifo();
   endtask
 
