@@ -768,29 +768,44 @@ bucket.o_lnk_next to alloc                              +281.4 ps  +1,145.4 ps  
 ======================================================  =========  ===========  ===========  ========================
 
 The uncorrectable flag now leaves ``tgr_bucket`` 283 ps after the reference
-clock. One chain fails. The prefetch request ``o_pf_valid`` of ``tgr_alloc``
-compares the list length with a bound that depends on the reads in flight
-and the pool room with the pool count plus those reads, and it leaves the
-unit up to 879 ps after the reference clock, against 731 ps before.
+clock. On those reports one chain failed. The prefetch request
+``o_pf_valid`` of ``tgr_alloc`` compared the list length with a bound that
+depends on the reads in flight and the pool room with the pool count plus
+those reads, and it left the unit up to 879 ps after the reference clock.
 ``tgr_bucket`` takes up to 1,028 ps from ``i_pf_valid`` through the grant to
-the read enable and address of its link RAM macros. Both worst figures
-belong to group 3 (``o_pf_valid[0]`` of ``tgr_alloc`` and ``i_pf_valid[3]``
-of ``tgr_bucket``), so the connection fails by 25.0 ps. Summed by hand from
-the same reports, the other groups fit by 317.5 ps or more. The RTL of
-``tgr_alloc_group`` now sends ``o_pf_valid`` from a flop, and the prefetch
-request chains await the new layout of ``tgr_alloc``.
+the read enable and address of its link RAM macros, so the connection
+failed by 25.0 ps in group 3 (``o_pf_valid[0]`` of ``tgr_alloc`` and
+``i_pf_valid[3]`` of ``tgr_bucket``). The splice list connection fitted by
+35.2 ps with its groups paired, at bit 0 of the count of group 3. A sum made
+by hand from the same reports gave 35.4 ps, because it took the port budget
+as 625 ps.
 
-The splice list connection fits by 35.2 ps with its groups paired, at
-bit 0 of the count of group 3 (``o_spl_list[111]`` of ``tgr_expire`` and
-``i_spl_list[0]`` of ``tgr_alloc``). A sum made by hand from the same
-reports gave 35.4 ps, because it took the port budget as 625 ps.
+``o_pf_valid`` now leaves ``tgr_alloc_group`` from a flop, and the raw lane
+mode changed ``tgr_lane`` and ``tgr_csr``. With the new layouts of these
+three units and the reports of the other seven, ``make -C syn boundary``
+reads all ten reports with current fingerprints, checks all 92 chains and
+passes. The prefetch request leaves the routed ``tgr_alloc`` 250 ps after the
+reference clock, and the chain into ``tgr_bucket`` fits by +604.7 ps. The
+tightest chains are:
 
-With the present RTL the sources of ``tgr_alloc`` differ from the
-fingerprint in its committed report. ``make -C syn boundary`` therefore
-refuses that report and fails the 37 chains through ``tgr_alloc``, the three
-from ``o_pf_valid`` among them, as missing. The other 52 chains pass. The
-check passes only when a new layout of ``tgr_alloc`` replaces
-``syn/ports/tgr_alloc.rpt`` and every chain fits on it.
+======================================================  ==========  ========================
+Chain                                                   Margin      Measured by
+======================================================  ==========  ========================
+ingress.o_stream_item to alloc                          +86.3 ps    ``make -C syn boundary``
+ingress.o_stream_item through alloc to walk.i_rd_grant  +206.6 ps   ``make -C syn boundary``
+expire.o_spl_list to alloc                              +279.9 ps   ``make -C syn boundary``
+walk.o_rd_entry through alloc to walk.i_rd_grant        +312.3 ps   ``make -C syn boundary``
+ingress.o_stream_item through alloc to csr.i_inc        +326.2 ps   ``make -C syn boundary``
+trig.o_close_seq to ingress                             +331.2 ps   ``make -C syn boundary``
+bucket.o_lnk_double through alloc to csr.i_inc          +387.8 ps   ``make -C syn boundary``
+alloc.o_pf_valid to bucket                              +604.7 ps   ``make -C syn boundary``
+======================================================  ==========  ========================
+
+The record input of the new ``tgr_alloc`` layout takes 1,299 ps to its
+worst flop against 1,132 ps before, because the next prefetch request now
+depends on whether the allocation takes a pool entry. The chain keeps
++86.3 ps. The three raw level chains into ``tgr_csr.i_raw_active`` fit by
++599.6 ps or more.
 
 Results
 -------
@@ -805,13 +820,13 @@ Synthesis of ``tgr_top``
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                172,997                  ``make synth``
+Cells                                173,838                  ``make synth``
 Macros                               64 fakeram_256x64,       ``make synth``
                                      64 fakeregfile_128x64
-Area, macros included                85,961 um2               ``make synth``
+Area, macros included                86,059 um2               ``make synth``
 Worst setup slack                    +136.9 ps                ``make synth``
 Total negative slack                 0 ps                     ``make synth``
-Worst setup slack after sizing       +509.1 ps                ``make synth``
+Worst setup slack after sizing       +450.7 ps                ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
@@ -892,15 +907,15 @@ propagated clock.
 Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 tgr_ingress  23,679  0       7,710 um2    0                  +12.2 ps   +33.7 ps  +658.2 ps    +15.0 ps  334           197.0 ps              24.2 ps   passed
-tgr_alloc    54,637  64      117,118 um2  0                  +28.9 ps   +47.4 ps  +427.4 ps    +4.1 ps   2,744         530.3 ps              151.7 ps  passed
+tgr_alloc    54,885  64      117,136 um2  0                  +159.2 ps  +31.4 ps  +504.7 ps    +11.9 ps  3,693         535.7 ps              129.6 ps  passed
 tgr_bucket   46,256  60      49,329 um2   0                  +112.6 ps  +60.1 ps  +630.3 ps    +11.0 ps  1,125         422.9 ps              97.6 ps   passed
 tgr_expire   20,779  4       9,012 um2    0                  +632.9 ps  +44.3 ps  +751.4 ps    +17.8 ps  195           232.8 ps              28.1 ps   passed
 tgr_trig     27,781  0       9,354 um2    0                  +400.0 ps  +46.9 ps  +975.4 ps    +15.8 ps  81            217.4 ps              21.4 ps   passed
 tgr_walk     37,644  0       12,507 um2   0                  +543.5 ps  +28.8 ps  +741.6 ps    +14.5 ps  302           228.1 ps              23.2 ps   passed
 tgr_evb      23,261  0       8,142 um2    0                  +560.0 ps  +53.8 ps  +707.7 ps    +17.8 ps  183           202.7 ps              16.8 ps   passed
 tgr_enc      6,303   0       1,968 um2    0                  +878.9 ps  +44.4 ps  +1,171.5 ps  +20.6 ps  100           133.1 ps              15.4 ps   passed
-tgr_lane     1,765   0       517 um2      0                  +497.8 ps  +40.0 ps  +685.6 ps    +18.9 ps  89            120.3 ps              9.4 ps    passed
-tgr_csr      5,679   0       1,785 um2    0                  +451.3 ps  +40.9 ps  +652.0 ps    +13.4 ps  77            152.3 ps              14.1 ps   passed
+tgr_lane     1,837   0       542 um2      0                  +499.5 ps  +46.0 ps  +680.0 ps    +18.3 ps  77            120.1 ps              10.2 ps   passed
+tgr_csr      5,681   0       1,765 um2    0                  +407.5 ps  +41.8 ps  +636.7 ps    +19.4 ps  57            153.2 ps              14.9 ps   passed
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 
 Every unit that passed has a positive setup and hold slack at both corners
@@ -908,7 +923,10 @@ and no router violation. The reference latency is the clock arrival at the
 reference flop of the unit at WC, which the top-level tree must match
 across units within 50 ps (see Constraints).
 
-``tgr_alloc``, ``tgr_bucket`` and ``tgr_walk`` were laid out from the RTL with
+``tgr_alloc`` was laid out again with ``o_pf_valid`` sent from a flop, and
+``tgr_lane`` and ``tgr_csr`` with the raw lane mode and its status bit. Its
+worst setup path at WC now runs from ``i_stream_item`` to the free count
+register. ``tgr_bucket`` and ``tgr_walk`` were laid out from the RTL with
 the link response register. In ``tgr_bucket`` the worst setup path at WC
 (+112.6 ps) runs from the page register of a link RAM through the word
 select, the SECDED decoder and the follow address to a macro address pin,
@@ -1041,7 +1059,7 @@ and the smoke test itself runs in under two seconds.
 
 The smoke test passed on the netlist of the RTL as committed with this
 document, with ``SEED="1 2 3"`` (3,756, 3,763 and 3,735 checks). The build
-took 1,436 s with three jobs while layout runs shared the machine. The
+took 1,388 s with three jobs while other builds shared the machine. The
 single_error, link_error, link_error_data, group_empty, flist_error,
 flist_phantom, scrub and mixed tests cannot run on the netlist, because they
 write into the link RAM array or into copy 0 of LATENCY, and neither exists as
@@ -1052,8 +1070,7 @@ placeholder check.
 Not run
 ~~~~~~~
 
-``make -C syn boundary`` fails on the prefetch request chain and the splice
-list chain listed under Figures. ``tgr_top`` has not been laid out as a whole, so the balance of the
+``tgr_top`` has not been laid out as a whole, so the balance of the
 reference flops within 50 ps, hold across unit boundaries and the 150 ps
 wire allowance are not checked. Only the smoke test has been run on the
 synthesized netlist, without delays and before placement.
@@ -1165,12 +1182,12 @@ Not run for ``tgr_agg``
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 ``tgr_agg`` has not been laid out, so it has no routed figures, no hold
-figures and no committed port report. ``make pnr PNR_UNITS=tgr_agg`` would
-stop in ``make -C syn pnr-sta`` after the layout and the timing at each
-corner, because ``syn/boundary.py`` looks for the sources of a unit in
-``rtl/tgr_top.f`` only and refuses to give a fingerprint for ``tgr_agg``.
-For the same reason ``make pnr`` without ``PNR_UNITS`` fails on
-``tgr_agg`` after the ten units of ``tgr_top``. ``syn/boundary.tsv`` holds
+figures and no committed port report. ``syn/boundary.py`` takes the
+fingerprint of ``tgr_agg`` from ``rtl/tgr_agg.f``, ``syn/config_agg.mk`` and
+the shared configuration, so ``make pnr PNR_UNITS=tgr_agg`` can write its
+report. The figures above were measured before the independent path of
+``tgr_agg_src`` was made a pass-through into the lane register, and were not
+taken again. ``syn/boundary.tsv`` holds
 no chain of ``tgr_quad``, so the connections between ``tgr_agg`` and the
 instances are not checked. No target of the flow synthesizes or lays out
 ``tgr_quad`` as a whole.
