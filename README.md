@@ -5,7 +5,10 @@ readout chip. One instance serves a 128 x 384-pixel quadrant. It stores up to
 16,384 region hits through a trigger latency of up to 500 crossings, matches
 up to 32 triggers in flight with windows of one to four crossings, and sends
 every triggered window as one event on a 64b/66b lane. The chip carries four
-identical instances.
+identical instances. For the outer layers, the chip-level readout core
+`tgr_quad` joins the four instances to a companion block, `tgr_agg`, which
+sends their frames over one, two or four bonded lanes (see Bonded shared
+lanes below).
 
 ```
  8 column groups          fast command            APB4
@@ -42,6 +45,8 @@ identical instances.
 - Binary-tree hitmap code, ToT of hit pixels only, barrel packer.
 - IEEE 802.3 64b/66b framing with the x^58 + x^39 + 1 scrambler, idles,
   register readback and monitoring frames, and a PRBS-31 test mode.
+- A raw lane mode, requested at `i_lane_raw` and shown at `o_lane_raw`, that
+  hands unscrambled, unpaced frames to a chip-level block.
 - APB4 register file. Configuration and the active LATENCY and WINDOW are
   triplicated, voted and scrubbed.
 
@@ -54,9 +59,9 @@ for software are in [sw/tgr_regs.h](sw/tgr_regs.h).
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL with `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) |
+| `rtl/` | RTL with `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) of the instance, `tgr_agg.f` of the companion block and `tgr_quad.f` and `tgr_quad_asap7.f` of the chip-level core |
 | `rtl/prim/` | RAM wrappers, FIFO, skid buffer, arbiter, voted register, SECDED |
-| `dv/` | unit and top-level testbenches, reference model, test list, Murphi models, mutants |
+| `dv/` | unit and top-level testbenches, reference model, test list, Murphi models, mutants; `dv/agg/` and `dv/quad/` hold the benches of `tgr_agg` and `tgr_quad` and the receiver model of the bonded lanes |
 | `formal/` | SymbiYosys proofs of the list path and the trigger path |
 | `doc/` | specification, microarchitecture, design review, test plan, verification reports |
 | `syn/` | flow configuration, constraints and macro simulation models |
@@ -84,17 +89,17 @@ inline, because Verilator rejects that write in an out-of-line task.
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds | yes |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds of `tgr_top` and of `tgr_quad` | yes |
 | `make test` | unit, list-path and top-level tests | yes |
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
-| `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets | yes |
+| `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles and the trailer bounds to 44 cycles | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
-| `make synth` | synthesis of the full design on ASAP7 and its timing before placement | no |
-| `make pnr` | the flow unit by unit to a routed layout | no |
+| `make synth` | synthesis of the full instance `tgr_top` on ASAP7 and its timing before placement | no |
+| `make pnr` | the flow unit by unit to a routed layout, the ten units of `tgr_top` and then `tgr_agg` | no |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
@@ -102,21 +107,22 @@ bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
 
 ## Release status
 
-This tree is the candidate for release 1.0, and the release waits. Every
-feature is in the RTL and exercised at the top level, and
+This tree is release 1.0 of the instance `tgr_top`. Every feature of the
+instance is in the RTL and exercised at the top level, and
 [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its tests and
 says where a check is made only in a unit test. The known issues below hold
-no data corruption and no hang. Every unit port is timed from the clock at a
-reference flop of the unit, and the top-level clock tree must balance these
-flops within 50 ps (see Constraints in
-[doc/implementation.rst](doc/implementation.rst)). The link response of
-`tgr_bucket` now leaves the unit from flops, which fixed the four link read
-chains that failed `make -C syn boundary` by up to 858.9 ps. With the shipped
-flow, all ten units close with `make pnr`.
-`make -C syn boundary` fails on two chains (see known issues): the prefetch
-request from `tgr_alloc` to `tgr_bucket` misses by 24.8 ps in group 3, and the
-check takes the splice list from `tgr_expire` to `tgr_alloc` bus-wide and fails
-it by 13.7 ps, although each group fits by 35.4 ps or more when summed by hand.
+no data corruption and no hang. With the shipped flow, all ten units of
+`tgr_top` close with `make pnr`, and `make -C syn boundary` checks all 92
+chains between them from the committed port reports and passes. Every unit
+port is timed from the clock at a reference flop of the unit, and the
+top-level clock tree must balance these flops within 50 ps (see Constraints
+in [doc/implementation.rst](doc/implementation.rst)). The release figures
+below were measured on the RTL of the instance as committed, the raw lane
+mode included, which the instance leaves off while `i_lane_raw` is low.
+
+The bonded shared lanes (`tgr_agg` and `tgr_quad`) are not part of release
+1.0. Their RTL, specification and tests are in the tree and run in CI, and
+the section below says what is still missing.
 
 ## Measured results
 
@@ -133,14 +139,18 @@ it by 13.7 ps, although each group fits by 35.4 ps or more when summed by hand.
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL | 90 % each | 98.7 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+509.1 ps after gate sizing), 172,997 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+28.9 ps, +4.1 ps, 2,744, 151.7 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+497.8 ps, +18.9 ps, 89, 9.4 ps) and `tgr_csr` (+451.3 ps, +13.4 ps, 77, 14.1 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+450.7 ps after gate sizing), 173,838 cells, 128 macros | `make synth` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | 100 of seeds 1 to 100 pass on the RTL and testbench as committed. Seeds 401 to 500 passed before the link response register and were not run again | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Chains between the units of `tgr_top` | every chain checked and fits | 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +86.3 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 and 401 to 500 pass on the RTL of the instance as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
-The list-path proofs of `make formal` are bounded at depths 12 to 17 cycles,
-including the induction invariants at 12, and `make formal-deep` proves
-conservation to 13 cycles, the first reuse of an entry. On the trigger path,
+The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
+including the induction invariants at 12. `make formal-deep` reaches the
+first reuse of an entry, two prefetch reads in flight, a follow of the
+response register, a squash behind an uncorrectable pointer and a granted
+request of the prefetch request flop by step 13, and proves conservation to
+step 14. On the trigger path,
 the order of decisions is proved by induction, unbounded. The order of
 headers is proved to 28 cycles in `make formal` and to 32 cycles in
 `make formal-deep`. The 16-cycle trailer bound, which needs room in the walk
@@ -159,15 +169,15 @@ The synthesis figures are taken before placement, without wire loads, and
 | Issue | Reason |
 |---|---|
 | `tgr_top` not laid out | Every unit closes alone, but `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
-| Prefetch request chain misses by 24.8 ps | With two prefetch reads in flight, `o_pf_valid` of `tgr_alloc` compares the list length with a bound that depends on the reads in flight and leaves the routed unit up to 879 ps after the reference clock. With the 1,028 ps that `tgr_bucket` takes from `i_pf_valid` to its link RAM macros, group 3 misses by 24.8 ps, and `make -C syn boundary` fails the bus by 25.0 ps. The fix, `o_pf_valid` from a flop, needs a new layout of `tgr_alloc` and is not made. |
-| The boundary check fails the splice list from `tgr_expire` to `tgr_alloc` | `make -C syn boundary` adds the worst bit of `o_spl_list` to the worst bit of `i_spl_list` and fails the chain by 13.7 ps. `tgr_top` joins the packed group array of `tgr_expire` to the unpacked one of `tgr_alloc`, whose netlist numbers the groups from the top, so the check cannot pair the bits. Summed group by group and bit by bit from the two committed reports, by hand, the worst bit fits by 35.4 ps (group 3, count bit 0). |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
-| Formal proofs are bounded | Conservation is proved to 12 cycles in `make formal` and to 13 cycles, the first reuse of an entry, in `make formal-deep`, and single allocation to 17. The first prefetch read is issued in cycle 11 of the proofs and the second in flight in cycle 13, so the invariants at depth 12 never see two reads in flight or a follow of the response register. Only the simulation twins of `make formal` check those. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
+| Formal proofs are bounded | Conservation is proved to 12 steps in `make formal` and to 14 in `make formal-deep`, and single allocation to 17. Only the deep run reaches two prefetch reads in flight, a follow of the response register and a squash behind an uncorrectable pointer, so the induction invariants at depth 12 see these states only in the simulation twins. The harness injects the uncorrectable flag on the allocator's side only, so the bucket's drop of a follow behind a bad word and its error counts are checked by no proof. `conservation_deep` takes about a third of its 30-minute time-out. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
 | `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | In the last `.ci/run`, at a load average of 9 to 10 with a layout run beside it, the slowest tasks of `make formal` took 152 s of 540 s (`header_order`) and 109 s of 480 s (`conservation`). At 16 to 18, before the trigger-path change and before the link response register, `conservation` took 326 s of its 480 s, so the list path is the part of the run closest to a time-out. A time-out counts as a failure. |
 | Trailer bound with a full walk message queue is checked in simulation only | The 16-cycle bound holds only for events whose rows never waited for the walk message queue. With the queue full, the trigger-path twins of `make formal` measure up to 37 cycles from header to trailer. The bound derived for that case, 80 cycles, is asserted in the trailer task of `make formal-deep` too, but it cannot fail within the proof depth of 44 cycles, so only the twins check it. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
-| The link RAM rule for a read and a write of one word in one cycle is not tested in the unit bench | `bucket_random` never writes a word in the cycle of its read or the cycle after, and no other test counts the case. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
+| The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
+| The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
+| A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
