@@ -274,7 +274,82 @@ after the units had been laid out.
        clock, and with the 1,028 ps that ``tgr_bucket`` takes from
        ``i_pf_valid`` to its link RAM macros, group 3 misses by 24.8 ps.
      - Timing failure in silicon
-     - Send ``o_pf_valid`` from a flop loaded from the next pool count,
-       list length and reads in flight. Not made, because it needs a new
-       layout of ``tgr_alloc``.
-     - ``make -C syn boundary`` (fails)
+     - ``o_pf_valid`` leaves from a flop whose next value is the request
+       rule applied to the next cycle's list length, reads in flight, pool
+       room and cut wait. The late grant and walk bank check only select
+       among outcomes decided ahead. ``a_pf_valid_ahead`` checks that the
+       flop equals the old rule in every cycle.
+     - ``alloc_stream``; ``listpath_appends``; ``listpath_rw_per_cycle``;
+       ``group_pipeline`` model; ``make formal-deep`` (cover
+       ``f_pf_taken``); ``make -C syn boundary`` (the chain fits by
+       +604.7 ps)
+
+Bonded shared lanes
+-------------------
+
+The plan for ``tgr_agg`` and ``tgr_quad`` was reviewed before their RTL was
+written, by a reviewer who had only the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Independent to bonded with N = 2 in mid-traffic. Lane scramblers
+       loaded with all ones at the switch no longer match the receivers'
+       descramblers, which hold the instances' last 58 bits, so the marker
+       round is misread and frames are lost until the next one. A change
+       of N fails the same way.
+     - Data corruption
+     - A lane scrambler always holds the last 58 payload bits sent on its
+       lane, whatever produced them, and no mode change reloads it. Only a
+       lane that was off, or every lane after a core reset of ``tgr_agg``,
+       starts with an idle round.
+     - ``agg_mode_change``; ``agg_bond``; ``quad_mode_changes``
+   * - B2
+     - Bonded, N = 1, idle chip, one trigger at WINDOW 4. Frames are not
+       interleaved, so the fourth header leaves about 144 cycles after the
+       first, and 120 cycles cannot hold for every header on a shared lane.
+     - Target miss
+     - The instance keeps 120 cycles at its own port in raw mode. On the
+       bonded lanes the first header of a trigger must leave within 120
+       cycles, and each later one within 120 cycles plus the slots of the
+       frames ahead of it.
+     - ``quad_latency``; ``quad_raw_latency``
+   * - B3
+     - Bonded N = 4 to independent in mid-traffic. Nothing marks the
+       switch, lane skew brings each lane to the receiver at another time,
+       and the receiver joins blocks of unrelated streams into frames.
+     - Data corruption
+     - Bonded mode ends with a last marker round on every active lane, and
+       each lane switches at its own last marker. A change of N sends a
+       last marker round for the old N and a marker round for the new one.
+     - ``agg_mode_change``; ``quad_mode_changes`` (lane skew of 0 to 7
+       blocks)
+   * - B4
+     - Instance 2 held in core reset while MODE goes to bonded. It offers
+       no block, so its raw state is never seen, the lanes never switch and
+       the other three instances skip triggers for as long as it stays in
+       reset. An instance left in PRBS mode blocks the change the same way.
+     - Hang
+     - ``tgr_top`` shows the lane mode in force on ``o_lane_raw``, equal to
+       the request during its core reset, and the raw request wins over
+       PRBS. The lanes switch when all four levels show the new mode.
+     - ``quad_held_reset``; ``quad_prbs_hold``; ``lane_raw``
+   * - B5
+     - Core reset of ``tgr_agg`` while bonding is entered and instance 2
+       still sends scrambled blocks. Restarted bonded, ``tgr_agg`` takes the
+       scrambled blocks as raw, and a scrambled trailer type can open a
+       false frame. The reverse case sends raw blocks unscrambled.
+     - Data corruption
+     - Every source is routed by its mode level, never by the MODE
+       register. After a core reset of ``tgr_agg`` every lane sends an idle
+       round, all instances are taken to raw mode, scrambled blocks are
+       dropped until their instance shows raw, and the change sequence runs
+       toward the mode in the register file.
+     - ``agg_core_reset``; ``quad_agg_reset``
