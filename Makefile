@@ -12,7 +12,7 @@ BUILD := build
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 SLANG := slang --top $(TOP)
 
-.PHONY: lint elab test regress model synth pnr coverage formal formal-deep mutants clean
+.PHONY: lint elab test regress regress-quad model synth pnr coverage formal formal-deep mutants clean
 
 # Lint both shipped builds
 lint:
@@ -59,6 +59,10 @@ REGRESS_JOBS ?= 3
 
 regress:
 	python3 dv/run_tests.py -j $(REGRESS_JOBS) --seeds $(SEEDS) --first-seed $(FIRST_SEED) mixed
+
+# Run the quad_mixed random test of tgr_quad in the same way
+regress-quad:
+	python3 dv/run_tests.py -j $(REGRESS_JOBS) --seeds $(SEEDS) --first-seed $(FIRST_SEED) quad_mixed
 
 model:
 	@test -f dv/model/run.sh || { echo "model: dv/model/run.sh is missing"; exit 1; }
