@@ -92,6 +92,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make lint` | Verilator `-Wall` and slang on both shipped builds of `tgr_top` and of `tgr_quad` | yes |
 | `make test` | unit, list-path and top-level tests | yes |
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
+| `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, and the simulation twins of every property | yes |
@@ -164,6 +165,44 @@ are in [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_chec
 The synthesis figures are taken before placement, without wire loads, and
 [doc/implementation.rst](doc/implementation.rst) says what they leave out.
 
+## Bonded shared lanes
+
+```
+ 4 x tgr_top --(blocks, raw level)--> tgr_agg_src x4 --> tgr_agg_merge --> tgr_agg_bond --> 4 lanes
+      ^  i_lane_raw                          ^                                   ^
+      +------------- tgr_agg_mode <-- tgr_agg_csr (MODE, AM_PERIOD, counters) <-- APB
+```
+
+`tgr_quad` holds four instances and `tgr_agg`, one APB port (the address bits
+above the instance's 12 select the instance or `tgr_agg`) and one fast
+command port fanned out to all four. In independent mode lane k carries
+instance k unchanged. In bonded mode the instances send raw frames, and
+`tgr_agg` queues them in four source FIFOs of 32 blocks, merges whole frames
+round robin without interleaving, stripes them over one, two or four lanes
+in rounds with alignment markers, and scrambles each lane with a scrambler
+that always holds that lane's own history, so mode changes need no
+resynchronization. The bonded stream and the register map of `tgr_agg` are
+specified in [doc/interface.rst](doc/interface.rst) and its units in
+[doc/microarchitecture.rst](doc/microarchitecture.rst).
+
+This part is in development and not in release 1.0. The RTL of every unit,
+the specification, the unit benches of `tgr_agg` and the top-level tests of
+`tgr_quad` are in the tree and in `make test`, `make lint` and `make elab`.
+Not done yet: the layout of `tgr_agg`, the chains between `tgr_top` and
+`tgr_agg` in `make -C syn boundary`, a proof of frame order through the merge
+and the bond, mutant rows for the new units, and synthesis of `tgr_quad` as a
+whole.
+
+| Figure | Requirement | Result | Measured by |
+|---|---|---|---|
+| Triggers skipped or lost and records lost, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames off, 20,000 crossings: N = 1 at 3 hits per crossing per quadrant, N = 2 at 6, N = 4 at 12 | none, on each of three seeds | none at N = 2 and N = 4 on every seed, and at N = 1 on seed 1. At N = 1 seeds 2 and 3 skip 9 to 10 and 30 to 32 triggers per instance (see known issues) | `make test` (`quad_load_n1`, `quad_load_n2`, `quad_load_n4` and their `_seed2` and `_seed3` runs) |
+| Bonded block slots carrying frame blocks while a ready frame waits, markers excepted | at least 95 % | 99.92 % to 100.0 % at N = 1, 99.64 % to 99.81 % at N = 2, 98.94 % to 99.10 % at N = 4 on the load runs, and 100.0 % on the unit bench | `make test` (`quad_load_*`, `agg_efficiency`) |
+| Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 57 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
+| Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
+| Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
+| Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
+| Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 63,116 cells, +1,247.7 ps register to register, +601.3 ps or more on the ports, before the independent path was made a pass-through | `make -C syn unit-ports PORT_UNITS=tgr_agg`, `make -C syn unit-timing PORT_UNITS=tgr_agg` |
+
 ## Known issues
 
 | Issue | Reason |
@@ -181,3 +220,8 @@ The synthesis figures are taken before placement, without wire loads, and
 | The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
+| Bonded lanes not complete | `tgr_agg` has not been laid out, `make -C syn boundary` holds no chain between `tgr_top` and `tgr_agg`, no proof covers frame order through the merge and the bond, the new units have no mutant rows, and `tgr_quad` is not synthesized as a whole. |
+| N = 1 load point skips triggers | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the lane is about 96 % busy, and trigger bursts fill the 32-entry trigger queue of the instances. `quad_load_n1_seed2` and `quad_load_n1_seed3` skip 9 to 10 and 30 to 32 triggers per instance, so they are listed as known and the target is missed at this load. Skipped triggers still give headers in order. |
+| `quad_mixed` fails in the receiver model | When an instance is held in core reset in mid-event while bonded mode is entered, the marker round comes next on its lane, and `tb_bond_rx` reports a marker inside an open event before it handles the reset. This fails 5 of 6 seeds, so `quad_mixed` is listed as known, and `make regress-quad` reports its failing seeds as known until the receiver model is fixed. |
+| LATE_HITS differs by two after core resets at arbitrary cycles | On seed 5 of `quad_mixed` instance 3 reads 9,038 late records where the reference model expects 9,040. A standalone `tgr_top` on the same inputs also reads 9,038, so the difference lies between the instance and its model, not in `tgr_quad`. The top-level tests of `tgr_top` align core resets to strobes and never see it. Which side is wrong has not been found. |
+| The ready of a source is a through path | `o_src_ready` of `tgr_agg` depends in the same cycle on the instance's raw level, the source reset and the lane's registered ready, so the chain into `i_lane_ready` of `tgr_top` has logic on both sides, and no boundary chain checks it yet. |
