@@ -1384,3 +1384,57 @@ block and decodes from the next block on.
 A core reset restarts the BCID and the L1ID at 0, so the model checks the
 header BCID and L1ID of every trigger from the reset on, also before the first
 BCR and ECR.
+
+Bonded shared lanes
+-------------------
+
+The unit bench of ``tgr_agg`` (``dv/agg``) drives the four source ports with
+instance lane models and reads the four lanes through the receiver model
+``tb_bond_rx``, which descrambles every lane, applies a skew of 0 to 7 blocks
+per lane, aligns on the markers, destripes, removes idles and markers and
+splits the frames by source. ``dv/agg/README.md`` lists its tests. The
+designers' own benches ``agg_src``, ``agg_bond``, ``agg_mode`` and
+``agg_csr`` check single units against models of their own.
+
+The top-level bench of ``tgr_quad`` (``dv/quad``) drives four matrices, one
+fast-command source and the APB port, feeds the frames that ``tb_bond_rx``
+splits by source to one reference model and scoreboard per instance, and
+runs four standalone ``tgr_top`` beside the chip for the independent mode.
+
+=====================  ======================================================
+Test                   Checks
+=====================  ======================================================
+quad_independent       every lane block equal to that of a standalone
+                       instance on the same inputs
+quad_bonded_n1/n2/n4   random traffic with lane stalls and skew, every event
+                       exact by the reference models
+quad_load_n1/n2/n4     the three load points, three seeds each: no trigger
+                       skipped or lost, no record lost, slot efficiency of at
+                       least 95 %
+quad_latency           first and later headers of a trigger on an idle chip
+                       at N = 1, 2 and 4
+quad_raw_latency       header latency of a standalone instance in raw mode
+quad_mode_changes      mode and N changes in every direction in mid-traffic
+                       with lane skew (B1, B3)
+quad_held_reset        one instance held in core reset during a change (B4)
+quad_prbs_hold         one instance in PRBS mode during a change (B4)
+quad_agg_reset         core reset of ``tgr_agg`` in every phase of both
+                       changes (B5)
+quad_instance_reset    core reset of each instance alone in mid-frame
+quad_stall             lanes stalled for long stretches
+quad_regs              register-file reset, the APB decode of every select
+                       value and an access in the first cycle after each
+                       reset
+quad_mixed             all of the above drawn at random, for
+                       ``make regress-quad``
+lane_raw               raw mode of the instance lane, unit bench of
+                       ``tgr_lane``
+=====================  ======================================================
+
+The bench reads "a ready frame waits" as a frame open in the merged stream or
+an event closed 120 or more cycles earlier whose header has not been taken,
+so dry stretches inside a frame count against the slot efficiency. The bound
+of a later header is 120 cycles plus six cycles for every N blocks of the
+frames sent ahead of it. After a core reset of an instance, its queued
+readback frames may be lost, and after a reset of ``tgr_agg`` or the register
+files the frame, abort and marker counters are only checked for range.

@@ -142,10 +142,11 @@ test.
 
 ## Known issues
 
-| Test | What is seen |
-|---|---|
-| `agg_independent_latency` | `agg_independent` with `+check_latency`. Every block of an instance reaches its independent lane 7 or more cycles after the design took it (7 to 140 cycles with lane stalls, 7 to 13 without), not in the next cycle through one register stage. |
-| `agg_reset_count` | A data block outside a frame, taken in the last cycle before a core reset of `tgr_agg`, is not counted in PROTO_ERRORS. Taken two or three cycles before the reset, it is counted. `agg_core_reset` accepts the missing count only for blocks taken in that last cycle and prints how many there were. |
+None in the tests above. `agg_independent_latency` (`agg_independent` with
+`+check_latency`) checks that every block of an instance reaches its
+independent lane in the cycle after the design took it, and `agg_reset_count`
+checks that a protocol error taken in the last cycle before a core reset of
+`tgr_agg` is counted. Both pass on seeds 1 to 10.
 
 ## Not covered
 
