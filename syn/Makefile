@@ -7,15 +7,18 @@ BUILD := $(REPO)/build/syn
 NUM_CORES ?= 4
 
 UNITS := tgr_ingress tgr_alloc tgr_bucket tgr_expire tgr_trig \
-         tgr_walk tgr_evb tgr_enc tgr_lane tgr_csr tgr_agg
+         tgr_walk tgr_evb tgr_enc tgr_lane tgr_csr \
+         tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode tgr_agg_csr
 # Units of tgr_quad outside tgr_top
 # These read config_agg.mk, which takes config.mk and replaces the file
 # list. config.mk stays as it is, because it is one of the sources in the
 # fingerprint of every routed unit.
-AGG_UNITS := tgr_agg
+AGG_UNITS := tgr_agg tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode tgr_agg_csr
 # Units built at the reduced size
 # Every unit of tgr_top synthesizes to fewer than 40,000 cells at full
-# size, and tgr_agg has no reduced size, so the list is empty.
+# size. tgr_agg, at about 63,000 cells, is laid out unit by unit instead,
+# and one tgr_agg_src stands for all four, which differ only in the source
+# number they write. The list is empty.
 SMALL_UNITS ?=
 FLOOR_UNIT ?= tgr_lane
 # Units taken to layout by make pnr

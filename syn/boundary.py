@@ -51,9 +51,15 @@ def keep_worst(table, key, slack):
 def unit_sources(unit):
     """Return the files that the layout of a unit is built from, in path order."""
     # Take a block with a file list of its own from that list
+    # and a unit of tgr_agg from the list of tgr_agg
     own_list = os.path.join(REPO, "rtl", f"{unit}.f")
-    file_list = own_list if unit != "tgr_top" and os.path.exists(own_list) else \
-        os.path.join(REPO, "rtl", "tgr_top.f")
+    agg_list = os.path.join(REPO, "rtl", "tgr_agg.f")
+    if unit != "tgr_top" and os.path.exists(own_list):
+        file_list = own_list
+    elif unit.startswith("tgr_agg_"):
+        file_list = agg_list
+    else:
+        file_list = os.path.join(REPO, "rtl", "tgr_top.f")
     with open(file_list) as handle:
         listed = [line.strip() for line in handle if line.strip().endswith(".sv")]
     modules = {os.path.basename(path)[:-3]: path for path in listed}
@@ -62,6 +68,8 @@ def unit_sources(unit):
     configs = ["syn/config.mk", "syn/constraint.sdc"]
     if file_list == own_list:
         configs.append(f"syn/config_{unit[len('tgr_'):]}.mk")
+    elif file_list == agg_list:
+        configs.append("syn/config_agg.mk")
 
     # Follow the instances down from the unit
     found = {module for module in modules if module.endswith("_pkg")} | {unit}
