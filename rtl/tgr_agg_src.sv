@@ -3,7 +3,8 @@
 module tgr_agg_src
   import tgr_agg_pkg::*;
 #(
-    parameter int SOURCE = 0
+    parameter int SOURCE = 0,
+    parameter int DEPTH  = SRC_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,9 +36,9 @@ module tgr_agg_src
     output logic o_proto_error
 );
 
-  localparam int PTR_W = $clog2(SRC_DEPTH);
+  localparam int PTR_W = $clog2(DEPTH);
   localparam logic [SOURCE_W-1:0] SOURCE_ID = SOURCE_W'(SOURCE);
-  localparam logic [SRC_LEVEL_W-1:0] FULL_COUNT = SRC_LEVEL_W'(SRC_DEPTH);
+  localparam logic [SRC_LEVEL_W-1:0] FULL_COUNT = SRC_LEVEL_W'(DEPTH);
 
   typedef struct packed {
     logic   last;
@@ -82,7 +83,7 @@ module tgr_agg_src
   logic push_first;
 
   // FIFO storage
-  entry_t mem_r[SRC_DEPTH];
+  entry_t mem_r[DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] wr_ptr_nxt;
   logic [PTR_W-1:0] second_ptr_r;
@@ -313,6 +314,11 @@ module tgr_agg_src
   assign o_proto_error   = proto_error;
 
   // Assertions
+  // The pointers wrap by overflow, so the depth must be a power of two
+  if (DEPTH < 2 || DEPTH != (1 << PTR_W)) begin : g_depth_check
+    $error("tgr_agg_src: DEPTH %0d is not a power of two", DEPTH);
+  end
+
 `ifndef SYNTHESIS
   logic head_first;
   logic [PAYLOAD_W-1:0] field_mask;
