@@ -532,6 +532,29 @@ the reset ends. The active LATENCY and WINDOW are loaded from the programmed
 registers. A block that the lane had already taken from the encoder or the
 register file is lost.
 
+A receiver of the lane must be told of every core reset, because the lane
+shows none that can be read exactly. The notice falls between the last block
+taken before the reset and the first block taken after it. At the notice the
+receiver discards an open event, which will never be finished, ends a PRBS
+run and loads its descrambler with all ones, the state of the scrambler after
+the reset. It then decodes the blocks that follow as it would between
+events:
+
+==============  ==========================================================
+Next block      Receiver
+==============  ==========================================================
+Idle            dropped; in normal mode it is the first block after the
+                reset
+Header          opens the next event
+Service frame   delivered
+PRBS block      checked from a new PRBS-31 run, after the idle
+Data block      error, outside an event
+Trailer         error, outside an event
+==============  ==========================================================
+
+A lane that leaves the core reset in raw mode offers raw blocks without an
+idle first, and the chip block that asked for raw mode sees the reset itself.
+
 ``i_presetn`` low returns every register and counter to its reset value. The
 core keeps running on its active LATENCY and WINDOW until the next BCR.
 
@@ -958,12 +981,56 @@ Independent lane
 ~~~~~~~~~~~~~~~~
 
 Lane ``k`` is decoded as the lane of a single instance ``k`` (events with
-idles and service frames between their blocks, PRBS mode and its exit idle,
-the first block after a core reset of the instance). Data blocks and
-trailers outside an event are dropped. A marker with last clear makes the
+idles and service frames between their blocks, PRBS mode and its exit idle).
+Data blocks and trailers outside an event are dropped. A marker with last clear makes the
 lane a member of a bonded group of ``N`` lanes given by its lanes code. A
 marker with last set (a handover marker) makes the lane await
 resynchronization.
+
+Core reset of an instance
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver is told of every core reset of an instance, as it is of those of
+``tgr_agg``. On lane ``k`` the notice of a core reset of instance ``k`` falls
+after every block that the lane offered up to and including the first cycle
+of the reset, and before every block that the lane offers first in a later
+cycle. A block of the instance that the lane still holds at the reset was
+handed over before it and decodes normally, so an event whose trailer is
+among those blocks is complete.
+
+On an independent lane the notice discards an open event of the instance and
+ends a PRBS run. The lane then awaits resynchronization, unless it has shown
+no marker since the receiver restarted. Such a lane is in the recovery after
+a core reset of ``tgr_agg``, where the instance leaves its reset in raw mode
+and the lane scrambles its blocks, so nothing is discarded there. On a member
+lane the notice has no effect, because the merged stream closes a cut frame
+with an abort.
+
+The open event is discarded at the notice whatever follows it. The blocks
+that can follow the notice on an independent lane are:
+
+======================  ======================================  ==================
+Next block              When                                    Receiver
+======================  ======================================  ==================
+Idle scrambled from     the first block of the instance in      discarded while
+all ones                normal mode after its reset, also       awaiting
+                        after a bonded period in which its
+                        lane was off
+Header, service frame   in the recovery, a raw block that the   decoded
+                        lane scrambles
+PRBS block              after that idle, with                   checked
+                        ``LANE_CTRL.PRBS`` set
+Data block, trailer     never sent before a header              dropped, outside
+                                                                an event
+Marker with last clear  Enter while the instance is held in     joins the group
+                        its reset
+Marker with last set    the recovery ends while the instance    awaits
+                        is held in its reset                    resynchronization
+None                    core reset of ``tgr_agg``               restarts
+======================  ======================================  ==================
+
+Outside the recovery a header or service frame comes after the idle and is
+decoded as usual. A restart voids a notice that has not reached its place.
 
 Alignment
 ~~~~~~~~~

@@ -598,6 +598,17 @@ module tb_agg;
       end
       want = expect_q[source][0];
 
+      // Event cut on its independent lane by a core reset of its source
+      if (got.cut) begin
+        if (want.cut && !got.bonded && !want.bonded && got.blocks.size() != 0 &&
+            is_prefix(got, want)) begin
+          check(1, "");
+          void'(expect_q[source].pop_front());
+          lost++;
+          return;
+        end
+      end
+
       // Frame closed by an abort
       if (got.aborted) begin
         if (got.reason == int'(ABORT_PROTOCOL) && want.aborted && same_blocks(got, want)) begin

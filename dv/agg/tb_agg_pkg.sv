@@ -32,6 +32,15 @@ package tb_agg_pkg;
     endfunction
   endclass
 
+  // What follows a notice of an instance reset on an independent lane
+  typedef enum int {
+    NOTICE_NEXT_BLOCK,
+    NOTICE_NEXT_MARKER,
+    NOTICE_NEXT_LAST_MARKER,
+    NOTICE_NEXT_RESTART,
+    NOTICE_NEXT_KINDS
+  } notice_next_e;
+
   // One bonded round as the receiver read it
   typedef enum int {
     ROUND_FRAME,
@@ -142,17 +151,6 @@ package tb_agg_pkg;
       BT_HEADER: return payload[63:50] == 0;
       BT_TRAILER: return payload[63:31] == 0;
       BT_SERVICE: return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  // A control block as the instance builds it, every fixed field in range
-  function automatic bit is_strict_instance_block(logic [63:0] payload);
-    case (payload[7:0])
-      BT_IDLE: return payload[63:8] == 0;
-      BT_HEADER: return payload[63:50] == 0 && payload[40:38] inside {[3'd1 : 3'd4]};
-      BT_TRAILER: return payload[63:31] == 0;
-      BT_SERVICE: return payload[15:8] inside {8'd1, 8'd2};
       default: return 0;
     endcase
   endfunction

@@ -237,8 +237,8 @@
       wait_cycles(int'($urandom_range(300, 1500)));
     end
     drain("independent source resets");
-    check(u_rx.reset_idles >= 8, $sformatf("%0d first idles after an instance reset seen",
-                                           u_rx.reset_idles));
+    check(u_rx.reset_cuts >= 8, $sformatf("%0d events cut on their lanes by an instance reset",
+                                          u_rx.reset_cuts));
   endtask
 
   // Core reset of tgr_agg in every phase of the mode changes

@@ -21,7 +21,7 @@ module tb_bond_rx
     logic [63:0]     payload;
     longint unsigned offer_cycle;
     longint unsigned arrive_cycle;
-    bit              src_reset;
+    bit              notice;
     bit              measure;
   } entry_t;
 
@@ -60,7 +60,9 @@ module tb_bond_rx
   longint unsigned idle_blocks = 0;
   longint unsigned discarded = 0;
   longint unsigned dropped_outside = 0;
-  longint unsigned reset_idles = 0;
+  longint unsigned reset_notices = 0;
+  longint unsigned reset_cuts = 0;
+  longint unsigned after_notice[NOTICE_NEXT_KINDS];
   longint unsigned prbs_blocks = 0;
   longint unsigned prbs_exits = 0;
   longint unsigned cut_frames = 0;
@@ -83,12 +85,16 @@ module tb_bond_rx
   logic prev_valid[NUM_LANES];
   logic prev_ready[NUM_LANES];
   logic [BLOCK_W-1:0] prev_block[NUM_LANES];
-  bit src_reset_seen[NUM_SOURCES];
-  bit src_reset_mark[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] src_rst_prev = '1;
+
+  // Notices of instance resets waiting for their place in the lane order
+  longint unsigned notices[NUM_LANES][$];
 
   // Lane states
   bit member[NUM_LANES];
   bit awaiting[NUM_LANES];
+  bit recovery[NUM_LANES];
+  bit notice_seen[NUM_LANES];
   int join_lanes[NUM_LANES];
 
   // Handover markers whose count waits for the marker rounds offered before them
@@ -153,6 +159,8 @@ module tb_bond_rx
       blocks[k] = 0;
       member[k] = 0;
       awaiting[k] = 1;
+      recovery[k] = 1;
+      notice_seen[k] = 0;
       ind_open[k] = 0;
       ind_prbs[k] = 0;
       skew[k] = 0;
@@ -160,10 +168,9 @@ module tb_bond_rx
     for (int s = 0; s < NUM_SOURCES; s++) begin
       delivered[s] = 0;
       bonded_frames[s] = 0;
-      src_reset_seen[s] = 0;
-      src_reset_mark[s] = 0;
     end
     foreach (aborts_by_reason[i]) aborts_by_reason[i] = 0;
+    foreach (after_notice[i]) after_notice[i] = 0;
     o_lane_ready = '0;
   end
 
@@ -200,7 +207,7 @@ module tb_bond_rx
     while (index > 0 && staged[item.source][index-1].order > item.order) index--;
     staged[item.source].insert(index, item);
     if (item.bonded) bonded_frames[item.source]++;
-    if (!item.aborted) delivered[item.source]++;
+    if (!item.aborted && !item.cut) delivered[item.source]++;
   endfunction
 
   // Oldest block offered on any lane that the receiver has not decoded yet
@@ -217,6 +224,7 @@ module tb_bond_rx
       if (i_rst_n && i_lane_valid[k] && !o_lane_ready[k] && offer_cycle[k] < oldest) begin
         oldest = offer_cycle[k];
       end
+      if (notices[k].size() != 0 && notices[k][0] < oldest) oldest = notices[k][0];
     end
     return oldest;
   endfunction
@@ -300,6 +308,7 @@ module tb_bond_rx
       cut_frames++;
     end
     ind_prbs[lane] = 0;
+    recovery[lane] = 0;
 
     // Handover marker
     if (entry.payload[MARKER_LAST_BIT]) begin
@@ -321,8 +330,34 @@ module tb_bond_rx
     end
     join_lanes[lane] = lanes;
     member[lane] = 1;
-    src_reset_seen[lane] = 0;
     pending[lane].push_front(entry);
+  endfunction
+
+  // Independent lane: notice of a core reset of its instance
+  // Discard the cut event and await the first idle of the instance, which is
+  // scrambled from all ones. In the recovery after a restart the instance
+  // leaves its reset in raw mode and the lane scrambles its blocks, so no
+  // block is discarded there.
+  function automatic void reset_notice(int lane, entry_t entry);
+    reset_notices++;
+    if (ind_open[lane]) begin
+      ind_frame[lane].cut = 1;
+      ind_open[lane] = 0;
+      reset_cuts++;
+      cut_frames++;
+      deliver(ind_frame[lane], lane, entry.offer_cycle);
+    end
+    ind_prbs[lane] = 0;
+    if (!recovery[lane]) awaiting[lane] = 1;
+    notice_seen[lane] = 1;
+  endfunction
+
+  // Member lane: a notice has no effect, the merged stream closes the frame
+  function automatic void drop_notices(int lane);
+    while (pending[lane].size() != 0 && pending[lane][0].notice) begin
+      void'(pending[lane].pop_front());
+      reset_notices++;
+    end
   endfunction
 
   // Independent lane: one block, decoded as the lane of one instance
@@ -332,8 +367,19 @@ module tb_bond_rx
     logic [PRBS_W-1:0] history;
     payload = entry.payload;
 
-    // An instance reset before this block was taken
-    if (entry.src_reset) src_reset_seen[lane] = 1;
+    // Core reset of the instance
+    if (entry.notice) begin
+      reset_notice(lane, entry);
+      return;
+    end
+
+    // Tally what follows a notice
+    if (notice_seen[lane]) begin
+      notice_seen[lane] = 0;
+      if (!is_marker(entry.sync, payload)) after_notice[NOTICE_NEXT_BLOCK]++;
+      else if (payload[MARKER_LAST_BIT]) after_notice[NOTICE_NEXT_LAST_MARKER]++;
+      else after_notice[NOTICE_NEXT_MARKER]++;
+    end
 
     // Lane awaiting resynchronization
     if (awaiting[lane]) begin
@@ -344,22 +390,6 @@ module tb_bond_rx
     end
     if (is_marker(entry.sync, payload)) begin
       ind_marker(lane, entry);
-      return;
-    end
-
-    // First block of the instance after its core reset
-    // The instance scrambles that idle from all ones, so its first 58 bits
-    // come out wrong here. Blocks the instance sent before the reset may still
-    // be ahead of it, and they decode normally.
-    if (src_reset_seen[lane] && entry.sync == SYNC_CTRL && payload[63:58] == 0 &&
-        !is_strict_instance_block(payload)) begin
-      src_reset_seen[lane] = 0;
-      if (ind_open[lane]) begin
-        ind_open[lane] = 0;
-        cut_frames++;
-      end
-      ind_prbs[lane] = 0;
-      reset_idles++;
       return;
     end
 
@@ -716,6 +746,7 @@ module tb_bond_rx
       if (!group_on && try_start()) progress = 1;
       while (group_on) begin
         for (int k = 0; k < group_lanes; k++) begin
+          drop_notices(k);
           if (pending[k].size() == 0) return;
         end
         for (int k = 0; k < group_lanes; k++) entries[k] = pending[k].pop_front();
@@ -727,11 +758,15 @@ module tb_bond_rx
 
   // Check the depth of the alignment queues
   function automatic void check_alignment();
+    int depth;
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (member[k] && pending[k].size() > max_align) max_align = pending[k].size();
-      if (member[k] && pending[k].size() > ALIGN_DEPTH) begin
+      if (!member[k]) continue;
+      depth = 0;
+      foreach (pending[k][i]) if (!pending[k][i].notice) depth++;
+      if (depth > max_align) max_align = depth;
+      if (depth > ALIGN_DEPTH) begin
         error($sformatf("lane %0d holds %0d blocks waiting for its round, more than %0d", k,
-                        pending[k].size(), ALIGN_DEPTH));
+                        depth, ALIGN_DEPTH));
         pending[k].delete();
       end
     end
@@ -745,12 +780,16 @@ module tb_bond_rx
     service();
     release_frames(64'hFFFF_FFFF_FFFF_FFFF);
     for (int k = 0; k < NUM_LANES; k++) begin
+      if (notice_seen[k]) after_notice[NOTICE_NEXT_RESTART]++;
+      notice_seen[k] = 0;
       if (ind_open[k]) cut_frames++;
       ind_open[k] = 0;
       ind_prbs[k] = 0;
       member[k] = 0;
       awaiting[k] = 1;
+      recovery[k] = 1;
       pending[k].delete();
+      notices[k].delete();
       have_take[k] = 0;
     end
     if (frame_open) cut_frames++;
@@ -759,13 +798,27 @@ module tb_bond_rx
     group_on = 0;
     marker_expect = 0;
     prbs_run = 0;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      src_reset_seen[s] = 0;
-      src_reset_mark[s] = 0;
-    end
     restarts++;
     draw_skew();
     note($sformatf("restart %0d, %0d frames cut so far", restarts, cut_frames));
+  endfunction
+
+  // Queue the oldest notice of a lane behind the blocks offered before it
+  // A notice falls after every block that the lane offered up to the first
+  // cycle of the reset and before every block that it first offers later.
+  function automatic void place_notice(int lane);
+    entry_t entry;
+    entry.sync = 2'b00;
+    entry.raw = '0;
+    entry.payload = '0;
+    entry.offer_cycle = notices[lane].pop_front();
+    entry.arrive_cycle = cycle + longint'(skew[lane] * BLOCK_CYCLES);
+    if (delay[lane].size() != 0 && delay[lane][$].arrive_cycle > entry.arrive_cycle) begin
+      entry.arrive_cycle = delay[lane][$].arrive_cycle;
+    end
+    entry.notice = 1;
+    entry.measure = 0;
+    delay[lane].push_back(entry);
   endfunction
 
   // Take blocks and check the lane timing
@@ -782,9 +835,9 @@ module tb_bond_rx
     end else begin
       in_reset = 0;
 
-      // Instance resets mark the next block taken on their lane
+      // Note the first cycle of every instance reset
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (!i_src_rst_n[s]) src_reset_mark[s] = 1;
+        if (!i_src_rst_n[s] && src_rst_prev[s]) notices[s].push_back(cycle);
       end
       for (int k = 0; k < NUM_LANES; k++) begin
         if (i_lane_valid[k] && have_take[k] && cycle - last_take[k] < BLOCK_CYCLES) begin
@@ -809,13 +862,23 @@ module tb_bond_rx
           if (delay[k].size() != 0 && delay[k][$].arrive_cycle > entry.arrive_cycle) begin
             entry.arrive_cycle = delay[k][$].arrive_cycle;
           end
-          entry.src_reset = src_reset_mark[k];
-          src_reset_mark[k] = 0;
+          entry.notice = 0;
           entry.measure = measure;
+          while (notices[k].size() != 0 && notices[k][0] < entry.offer_cycle) begin
+            place_notice(k);
+          end
           delay[k].push_back(entry);
           blocks[k]++;
           have_take[k] = 1;
           last_take[k] = cycle;
+        end
+      end
+
+      // Place a notice once the lane holds no block offered before it
+      for (int k = 0; k < NUM_LANES; k++) begin
+        while (notices[k].size() != 0 &&
+               !(i_lane_valid[k] && !o_lane_ready[k] && offer_cycle[k] <= notices[k][0])) begin
+          place_notice(k);
         end
       end
 
@@ -833,6 +896,7 @@ module tb_bond_rx
       check_alignment();
       release_frames(horizon());
     end
+    src_rst_prev = i_src_rst_n;
     for (int k = 0; k < NUM_LANES; k++) begin
       prev_valid[k] = i_lane_valid[k] && i_rst_n;
       prev_ready[k] = o_lane_ready[k];
@@ -854,10 +918,11 @@ module tb_bond_rx
     release_frames(64'hFFFF_FFFF_FFFF_FFFF);
     note($sformatf({"%0d restarts, %0d groups, %0d marker rounds (%0d last), %0d handover markers,",
                     " %0d frame rounds, %0d idle rounds, %0d PRBS rounds, %0d aborts, %0d cut,",
-                    " %0d discarded, %0d dropped outside a frame, deepest alignment queue %0d, %0d errors"},
+                    " %0d discarded, %0d dropped outside a frame, %0d reset notices (%0d events cut),",
+                    " deepest alignment queue %0d, %0d errors"},
                    restarts, groups, marker_rounds, last_marker_rounds, handover_markers,
                    frame_rounds, idle_rounds, prbs_rounds, aborts, cut_frames, discarded,
-                   dropped_outside, max_align, errors));
+                   dropped_outside, reset_notices, reset_cuts, max_align, errors));
   endfunction
 
 endmodule

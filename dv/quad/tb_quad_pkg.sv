@@ -154,6 +154,7 @@ package tb_quad_pkg;
       late_events[k] = 0;
       lossy[k].delete();
       lossy_dropped[k] = 0;
+      cut_events[k] = 0;
       board_active[k] = k < INSTANCES;
     end
     for (int l = 0; l < LANES; l++) begin
@@ -390,6 +391,51 @@ package tb_quad_pkg;
 
     if (lossy[source].num() > 0) pass_lossy(source, event_seen);
     boards[source].on_event(event_seen);
+  endfunction
+
+  // Take the event that a core reset of its instance cut on an independent lane
+  // It must be the next event of the instance from before the reset, and no
+  // later one from before the reset can follow, so its board is closed.
+  longint unsigned cut_events[BOARDS];
+
+  function automatic void cut_event(int source, const ref block_bits_t blocks[$]);
+    tb_lane_event event_seen;
+    tb_trigger trig;
+    logic [63:0] payload;
+    if (blocks.size() == 0 || block_kind(blocks[0]) != KIND_HEADER) begin
+      check(0, $sformatf("source %0d: cut event does not start with a header", source));
+      return;
+    end
+    payload = blocks[0][65:2];
+    event_seen = new();
+    event_seen.tag = payload[12:8];
+    event_seen.bcid = payload[21:13];
+    event_seen.l1id = payload[37:22];
+    event_seen.window = int'(payload[40:38]);
+    for (int i = 1; i < blocks.size(); i++) begin
+      check(block_kind(blocks[i]) == KIND_DATA, $sformatf(
+            "source %0d: block %0d of the cut event L1ID %0d is %03h", source, i, event_seen.l1id,
+            blocks[i]));
+    end
+    cut_events[source]++;
+    while (drain_boards[source].size() > 0) begin
+      foreach (drain_boards[source][0].model.pending[i]) begin
+        trig = drain_boards[source][0].model.pending[i];
+        if (drain_boards[source][0].same_trigger(trig, event_seen) &&
+            (!trig.bcid_known || trig.bcid == event_seen.bcid)) begin
+          check(trig.window == event_seen.window, $sformatf(
+                "source %0d: cut event L1ID %0d has window %0d, its trigger %0d", source,
+                event_seen.l1id, event_seen.window, trig.window));
+          trig.received = 1;
+          void'(drain_boards[source].pop_front());
+          return;
+        end
+        if (!trig.may_lose && !lossy[source].exists(trig.index)) break;
+      end
+      void'(drain_boards[source].pop_front());
+    end
+    check(0, $sformatf("source %0d: cut event tag %0d L1ID %0d BCID %0d was not in flight at a core reset",
+                       source, event_seen.tag, event_seen.l1id, event_seen.bcid));
   endfunction
 
   // Check one frame of a source and pass it to the scoreboards

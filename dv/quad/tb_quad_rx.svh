@@ -41,6 +41,10 @@
         if (item.aborted) begin
           aborted_frames[k][item.reason]++;
           if (verbose) info($sformatf("receiver discards %s", item.text()));
+        end else if (item.cut) begin
+          blocks = item.blocks;
+          if (verbose) info($sformatf("receiver discards %s", item.text()));
+          cut_event(k, blocks);
         end else begin
           blocks = item.blocks;
           deliver_frame(k, blocks);

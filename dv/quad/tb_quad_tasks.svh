@@ -516,13 +516,14 @@
     for (int k = 0; k < BOARDS; k++) begin
       if (board_active[k]) begin
         info($sformatf(
-             "board %0d: %0d events (%0d served, %0d hits), %0d service frames, %0d events from before a core reset, %0d lost in tgr_agg, worst header latency %0d cycles",
+             "board %0d: %0d events (%0d served, %0d hits), %0d service frames, %0d events from before a core reset, %0d cut by it, %0d lost in tgr_agg, worst header latency %0d cycles",
              k,
              events_delivered[k],
              boards[k].served_events,
              boards[k].hits_received,
              service_delivered[k],
              late_events[k],
+             cut_events[k],
              lossy_dropped[k],
              boards[k].header_latency_worst
              ));

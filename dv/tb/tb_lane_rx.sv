@@ -49,6 +49,7 @@ module tb_lane_rx
   longint unsigned waiting_blocks = 0;
   longint unsigned waiting_event_blocks = 0;
   longint unsigned events_seen = 0;
+  longint unsigned cut_events = 0;
   bit measure = 0;
 
   // Timing state
@@ -301,6 +302,13 @@ module tb_lane_rx
   // Sample the lane
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
+
+      // Discard an event cut by the core reset and take the next idle from all ones
+      if (in_event) begin
+        cut_events++;
+        info($sformatf("core reset cuts event L1ID %0d after %0d data blocks", current.l1id,
+                       data_blocks));
+      end
       descrambler = '1;
       expect_idle = 1;
       in_event = 0;
