@@ -1421,6 +1421,11 @@ quad_prbs_hold         one instance in PRBS mode during a change (B4)
 quad_agg_reset         core reset of ``tgr_agg`` in every phase of both
                        changes (B5)
 quad_instance_reset    core reset of each instance alone in mid-frame
+quad_cut_header        event cut on an independent lane by an instance
+                       reset, followed by the next header
+quad_cut_enter         the same, followed by Enter with the instance held
+                       in reset
+quad_cut_agg_reset     the same, followed by a core reset of ``tgr_agg``
 quad_stall             lanes stalled for long stretches
 quad_regs              register-file reset, the APB decode of every select
                        value and an access in the first cycle after each

@@ -147,6 +147,7 @@ module tb_quad;
 `include "tb_quad_tasks.svh"
 `include "tb_quad_tests.svh"
 `include "tb_quad_mixed.svh"
+`include "tb_quad_cut.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -221,6 +222,9 @@ module tb_quad;
       "quad_stall": test_stall();
       "quad_regs": test_regs();
       "quad_mixed": test_mixed();
+      "quad_cut_header": test_cut_header();
+      "quad_cut_enter": test_cut_enter();
+      "quad_cut_agg_reset": test_cut_agg_reset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();

@@ -36,11 +36,15 @@ same source on a slower lane. The receiver therefore hands frames on in the
 order in which their last blocks were offered, once no lane can still hold an
 earlier block.
 
-After an instance reset on an independent lane, the first block of the
-instance is an idle scrambled from all ones, which the lane descrambles
-wrongly. The receiver takes the first control block with its top six bits
-zero that is not a block an instance builds as that idle. Blocks sent before
-the reset still decode normally.
+The receiver learns of every instance reset from `i_src_rst_n` and places the
+notice in the lane order as the specification says: after every block that
+the lane offered up to the first cycle of the reset, and before every block
+that it first offers later. On an independent lane the notice closes an open
+event as cut, which is handed on in `frames` with `cut` set, and the lane
+then awaits resynchronization, so the first idle of the instance, scrambled
+from all ones, is discarded. A lane that has shown no marker since the last
+restart is in the recovery and discards nothing. On a member lane the notice
+is dropped.
 
 ### Ports
 
@@ -48,7 +52,7 @@ the reset still decode normally.
 |---|---|---|---|
 | `i_clk` | in | 1 | clock |
 | `i_rst_n` | in | 1 | core reset of `tgr_agg`; the receiver restarts in its first cycle |
-| `i_src_rst_n` | in | 4 | core resets of the instances |
+| `i_src_rst_n` | in | 4 | core resets of the instances, one notice per falling edge |
 | `i_lane_valid` | in | 4 | block offered on each lane |
 | `i_lane_block` | in | 4 x 66 | packed array of blocks, bit 0 sent first |
 | `o_lane_ready` | out | 4 | serializer takes the block, driven at the falling edge |
@@ -88,13 +92,15 @@ You set these variables by hierarchical reference.
 
 | Variable | Meaning |
 |---|---|
-| `frames[s]` | queue of `tb_agg_frame` per source, with the source field cleared; `aborted` and `reason` mark a frame closed by an abort |
+| `frames[s]` | queue of `tb_agg_frame` per source, with the source field cleared; `aborted` and `reason` mark a frame closed by an abort, `cut` an event cut by an instance reset |
 | `bonded_frames[s]`, `delivered[s]` | frames of the merged stream (aborted ones included) and frames delivered whole |
 | `aborts`, `aborts_by_reason[r]` | abort blocks |
 | `marker_rounds`, `last_marker_rounds`, `marker_offers` | marker rounds and their offer cycles |
 | `handover_markers` | lone last markers of independent lanes |
 | `frame_rounds`, `idle_rounds`, `prbs_rounds`, `slots`, `frame_slots` | bonded rounds and their slots |
-| `cut_frames`, `discarded`, `dropped_outside`, `reset_idles` | frames cut at a restart or reset, blocks discarded while awaiting resynchronization, blocks outside an event, first idles after an instance reset |
+| `cut_frames`, `discarded`, `dropped_outside` | frames cut at a restart or reset, blocks discarded while awaiting resynchronization, blocks outside an event |
+| `reset_notices`, `reset_cuts` | notices of instance resets, and events they cut on independent lanes |
+| `after_notice[kind]` | what followed a notice on an independent lane: a block, a marker with last clear or set, or a restart (`notice_next_e`) |
 | `errors` | rule violations, each also reported through `tb_pkg::check` |
 | `report()` | prints a summary line |
 
@@ -127,7 +133,7 @@ test.
 | `agg_independent` | four independent lanes after the recovery: every lane block after the handover marker equal to the next scrambled block taken from its instance, frames sent raw during the recovery delivered on their lanes |
 | `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
 | `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
-| `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset |
+| `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset, and every event cut on an independent lane equal to the start of the frame that the source was sending |
 | `agg_core_reset` | core resets of `tgr_agg` in 11 phases of Enter, Leave, Resize, PRBS and the recovery, twice, with a random recovery target: no false frame, no frame from before the reset after it, the first idle of each lane, STATUS and a source block in the first cycle after the reset |
 | `agg_regs` | reset values, an access in the first cycle after the register reset, unmapped and unaligned addresses, read-only writes, partial strobes, out-of-range values, limits, the repair of every voted copy (nine) in SCRUBBED, COUNTER_CLEAR, and the register reset while bonded |
 | `agg_fairness` | every source always ready, 800 frames at N = 4 and N = 1: each source gets a quarter within one |
@@ -139,6 +145,21 @@ test.
 |---|---|---|---|
 | Bonded non-marker slots carrying frame blocks while a ready frame waits | at least 95 % | 100.00 % at N = 1, 2 and 4 over 1,998 rounds each, and at N = 4 with single-block frames | `make test` (`agg_efficiency`) |
 | Frames per source with every source always ready | a quarter within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
+
+### Events cut by an instance reset in `tgr_quad`
+
+These tests of `dv/tests.list` run on the `tgr_quad` testbench and use this
+receiver. Each starts a long event on an independent lane and enters the
+instance's core reset, aligned to a strobe, once the header has been taken.
+The cut event must be the next event of the instance from before the reset
+(tag, L1ID, BCID and window), no later event from before the reset may
+arrive, and every other frame is compared in full by the scoreboards.
+
+| Test | What follows the cut |
+|---|---|
+| `quad_cut_header` | the instance leaves its reset, and the next event of each of eight cuts arrives; exactly one block, the first idle, is discarded per cut; lanes stall 10 % of the time |
+| `quad_cut_enter` | Enter at N = 4, 1, 2, 2, 4 and 1 while the instance is held in reset: a lane of the group sees the marker round next, a lane that goes off sees the first idle after the Leave |
+| `quad_cut_agg_reset` | a core reset of `tgr_agg` toward a random mode, with the instance leaving its reset inside the `tgr_agg` reset or after the recovery: the notice is followed by the restart |
 
 ## Known issues
 
@@ -158,6 +179,3 @@ checks that a protocol error taken in the last cycle before a core reset of
 - An instance reset in the cycle its frame's first block leaves the FIFO is not
   aimed at, and the source models never send the instance PRBS mode on an
   independent lane.
-- The first idle after an instance reset is told apart by its content, so a
-  receiver that descrambles it into a well-formed block by chance (about one
-  in 26,000 resets) reports an error.
