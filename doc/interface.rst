@@ -532,8 +532,10 @@ the reset ends. The active LATENCY and WINDOW are loaded from the programmed
 registers. A block that the lane had already taken from the encoder or the
 register file is lost.
 
-A receiver of the lane must be told of every core reset, because the lane
-shows none that can be read exactly. The notice falls between the last block
+A receiver of the lane must be told of every core reset, because no block
+marks it reliably. The first idle after the reset is scrambled from all ones,
+and a receiver that descrambles it with the history of the lane reads its
+first 58 payload bits wrongly. The notice falls between the last block
 taken before the reset and the first block taken after it. At the notice the
 receiver discards an open event, which will never be finished, ends a PRBS
 run and loads its descrambler with all ones, the state of the scrambler after
@@ -982,9 +984,9 @@ Independent lane
 
 Lane ``k`` is decoded as the lane of a single instance ``k`` (events with
 idles and service frames between their blocks, PRBS mode and its exit idle).
-Data blocks and trailers outside an event are dropped. A marker with last clear makes the
-lane a member of a bonded group of ``N`` lanes given by its lanes code. A
-marker with last set (a handover marker) makes the lane await
+Data blocks and trailers outside an event are dropped. A marker with last
+clear makes the lane a member of a bonded group of ``N`` lanes given by its
+lanes code. A marker with last set (a handover marker) makes the lane await
 resynchronization.
 
 Core reset of an instance
@@ -1024,8 +1026,9 @@ Data block, trailer     never sent before a header              dropped, outside
                                                                 an event
 Marker with last clear  Enter while the instance is held in     joins the group
                         its reset
-Marker with last set    the recovery ends while the instance    awaits
-                        is held in its reset                    resynchronization
+Marker with last set    a handover marker, for example at the   awaits
+                        end of the recovery while the instance  resynchronization
+                        is held in its reset
 None                    core reset of ``tgr_agg``               restarts
 ======================  ======================================  ==================
 
@@ -1098,7 +1101,9 @@ Protocol error from a source               block dropped, PROTO_ERRORS; an
 Core reset of an instance in mid-frame     its FIFO cleared; a frame of it
                                            already started on the lanes is
                                            closed with an abort (reason 2);
-                                           other sources unaffected
+                                           an event on its independent lane
+                                           is cut (see Receiver); other
+                                           sources unaffected
 Core reset of ``tgr_agg`` alone            see Core reset of tgr_agg
 An instance held in core reset during      its level equals the request, so
 a change                                   the change completes for the

@@ -1440,6 +1440,9 @@ The bench reads "a ready frame waits" as a frame open in the merged stream or
 an event closed 120 or more cycles earlier whose header has not been taken,
 so dry stretches inside a frame count against the slot efficiency. The bound
 of a later header is 120 cycles plus six cycles for every N blocks of the
-frames sent ahead of it. After a core reset of an instance, its queued
-readback frames may be lost, and after a reset of ``tgr_agg`` or the register
-files the frame, abort and marker counters are only checked for range.
+frames sent ahead of it. An event cut by a core reset of its instance, on
+its independent lane or by an abort with reason 2, must be the next event of
+that instance from before the reset, and no later one from before the reset
+may follow. After a core reset of an instance, its queued readback frames
+may be lost, and after a reset of ``tgr_agg`` or the register files the
+frame, abort and marker counters are only checked for range.

@@ -393,7 +393,7 @@ package tb_quad_pkg;
     boards[source].on_event(event_seen);
   endfunction
 
-  // Take the event that a core reset of its instance cut on an independent lane
+  // Take the event that a core reset of its instance cut
   // It must be the next event of the instance from before the reset, and no
   // later one from before the reset can follow, so its board is closed.
   longint unsigned cut_events[BOARDS];

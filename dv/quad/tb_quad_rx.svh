@@ -38,13 +38,15 @@
     for (int k = 0; k < INSTANCES; k++) begin
       while (u_rx.frames[k].size() > 0) begin
         item = u_rx.frames[k].pop_front();
-        if (item.aborted) begin
-          aborted_frames[k][item.reason]++;
+        if (item.aborted || item.cut) begin
+          if (item.aborted) aborted_frames[k][item.reason]++;
           if (verbose) info($sformatf("receiver discards %s", item.text()));
-        end else if (item.cut) begin
-          blocks = item.blocks;
-          if (verbose) info($sformatf("receiver discards %s", item.text()));
-          cut_event(k, blocks);
+
+          // An event cut by a core reset of its instance, on its lane or in the merged stream
+          if (item.cut || item.reason == int'(tgr_agg_pkg::ABORT_SOURCE_RESET)) begin
+            blocks = item.blocks;
+            cut_event(k, blocks);
+          end
         end else begin
           blocks = item.blocks;
           deliver_frame(k, blocks);

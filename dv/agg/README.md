@@ -153,7 +153,9 @@ receiver. Each starts a long event on an independent lane and enters the
 instance's core reset, aligned to a strobe, once the header has been taken.
 The cut event must be the next event of the instance from before the reset
 (tag, L1ID, BCID and window), no later event from before the reset may
-arrive, and every other frame is compared in full by the scoreboards.
+arrive, and every other frame is compared in full by the scoreboards. Every
+`tgr_quad` test holds an event closed by an abort with reason 2 to the same
+rule.
 
 | Test | What follows the cut |
 |---|---|
