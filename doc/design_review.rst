@@ -288,7 +288,8 @@ Bonded shared lanes
 -------------------
 
 The plan for ``tgr_agg`` and ``tgr_quad`` was reviewed before their RTL was
-written, by a reviewer who had only the requirements and the plan.
+written, by a reviewer who had only the requirements and the plan. Row B6
+was found later, by the load tests of ``tgr_quad``.
 
 .. list-table::
    :header-rows: 1
@@ -353,3 +354,17 @@ written, by a reviewer who had only the requirements and the plan.
        dropped until their instance shows raw, and the change sequence runs
        toward the mode in the register file.
      - ``agg_core_reset``; ``quad_agg_reset``
+   * - B6
+     - Bonded, N = 1, 3 hits per crossing per instance, one trigger per 20
+       crossings, WINDOW 4. The plan priced a hit at 0.5 data blocks, but
+       the event format costs about 0.69 (31,726 data blocks for 46,052
+       hits), so four events bring about 41 blocks per trigger for 40
+       slots. Trigger bursts fill the 32-entry trigger queues and 9 to 32
+       triggers per instance are skipped on two of three seeds.
+     - Target miss
+     - The N = 1 load point is 2 hits per crossing per instance, about 30
+       blocks per trigger or 75 % of the lane. The targets give the cost
+       per hit they rest on. The runs at 3 hits stay in the suite, and the
+       two that skip are listed as known misses.
+     - ``quad_load_n1`` on three seeds; ``quad_load_n1_hits3`` on three
+       seeds

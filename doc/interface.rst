@@ -1093,6 +1093,14 @@ tests of the ``tgr_quad`` testbench, and no result is recorded here yet.
 - With every source always holding a ready frame, each source gets a
   quarter of the frames, within one.
 - At one trigger per 20 crossings, LATENCY 500, WINDOW 4 and monitor frames
-  off, with 3, 6 and 12 hits per crossing per instance at ``N`` = 1, 2 and 4,
+  off, with 2, 6 and 12 hits per crossing per instance at ``N`` = 1, 2 and 4,
   no trigger is skipped or lost and no record is lost over 20,000 crossings
   on each of three seeds.
+
+The load points rest on the cost of the event format. A window of four
+crossings costs two control blocks per instance and about 0.69 data blocks
+per hit, and a lane has 40 block slots per trigger at one trigger per 20
+crossings. The four instances then bring about 30 blocks per trigger at
+``N`` = 1 (75 % of one lane), 74 at ``N`` = 2 (93 % of two lanes) and 140 at
+``N`` = 4 (88 % of four lanes). At ``N`` = 1 and 3 hits per crossing they
+bring about 41 blocks for 40 slots, which one lane cannot carry.

@@ -1411,6 +1411,8 @@ quad_bonded_n1/n2/n4   random traffic with lane stalls and skew, every event
 quad_load_n1/n2/n4     the three load points, three seeds each: no trigger
                        skipped or lost, no record lost, slot efficiency of at
                        least 95 %
+quad_load_n1_hits3     N = 1 at 3 hits per crossing, over the lane's
+                       capacity, three seeds (B6); two are known misses
 quad_latency           first and later headers of a trigger on an idle chip
                        at N = 1, 2 and 4
 quad_raw_latency       header latency of a standalone instance in raw mode

@@ -165,7 +165,7 @@ module tb_quad;
         stall_percent = 20;
         crossings = 3000;
       end
-      "quad_load_n1": hits_mean = 3;
+      "quad_load_n1": hits_mean = 2;
       "quad_load_n2": hits_mean = 6;
       "quad_load_n4": hits_mean = 12;
       "quad_mode_changes", "quad_held_reset", "quad_prbs_hold", "quad_agg_reset",
