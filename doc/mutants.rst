@@ -65,6 +65,12 @@ following command, which refuses to overwrite an existing table::
 
 To add units that were not ready at the first draw, give ``--append`` and
 ``--units "NAME ..."``. Units that already have rows are never drawn again.
+An added draw shares ``--count`` over every unit, drawn or not, and writes
+rows only for the new units, so a new unit gets the part of the 30 that a
+draw of the whole tree would give it. The ``agg`` and ``quad`` units were
+added with the following command::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 30 --units "agg quad"
 
 Reading the table
 -----------------

@@ -429,13 +429,17 @@ def main():
                    if os.path.basename(path) not in ("tgr_pkg.sv", "tgr_top.sv"))
     wanted = set(args.units.split())
     pool = {"control": {}, "datapath": {}}
+    every = {"control": {}, "datapath": {}}
     texts = {}
     for path in files:
         relpath = os.path.relpath(path, ROOT)
         unit = os.path.basename(path)[4:-3].split("_")[0]
+        found = candidates(path)
+        for number, kind, text in found:
+            every[kind][unit] = every[kind].get(unit, 0) + 1
         if (wanted and unit not in wanted) or unit in drawn:
             continue
-        for number, kind, text in candidates(path):
+        for number, kind, text in found:
             pool[kind].setdefault(unit, []).append(f"{relpath}:{number}")
             texts[f"{relpath}:{number}"] = (unit, kind, text)
     if not texts:
@@ -454,8 +458,13 @@ def main():
             pool[kind] = {unit: [key for key in keys if tuple(key.split(":")) not in taken]
                           for unit, keys in pool[kind].items()}
         sizes = {unit: len(entries) for unit, entries in pool[kind].items()}
+
+        # Share an added draw over every unit, so a new unit gets its part of the count
+        if args.append and not args.replace:
+            sizes = every[kind]
         for unit, share in sorted(shares(sizes, count).items()):
-            picks += shuf(pool[kind][unit], share, args.seed)
+            if unit in pool[kind]:
+                picks += shuf(pool[kind][unit], share, args.seed)
 
     # Plant one fault on each line
     rows = list(existing)
