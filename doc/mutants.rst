@@ -67,8 +67,9 @@ To add units that were not ready at the first draw, give ``--append`` and
 ``--units "NAME ..."``. Units that already have rows are never drawn again.
 An added draw shares ``--count`` over every unit, drawn or not, and writes
 rows only for the new units, so a new unit gets the part of the 30 that a
-draw of the whole tree would give it. The ``agg`` and ``quad`` units were
-added with the following command::
+draw of the whole tree would give it. The first draw gave 30 rows to the ten
+units of ``tgr_top``. The ``agg`` and ``quad`` units were added with the
+following command, which gave them 5 and 2 rows, so the table holds 37::
 
     python3 dv/mutants/draw.py --append --seed 1 --count 30 --units "agg quad"
 
@@ -94,7 +95,9 @@ status     blank, ``waived: REASON`` or ``equivalent: REASON``
 
 The ``test`` column defaults to the unit's own test. A unit without a test of
 its own name gets the first test whose file list contains the file (the
-``evb`` rows use ``walk``). The column can be edited by hand.
+``evb`` rows use ``walk``). The column can be edited by hand. The ``quad``
+rows were set to ``quad_regs`` by hand, because ``tgr_quad.sv`` is reached
+only through the file list of ``tgr_quad`` and no test is named ``quad``.
 
 A mutant that survives must get a new test, or it must be shown equivalent
 with ``eqy`` or ``mcy`` and marked ``equivalent:`` with the name of the proof.
@@ -143,11 +146,12 @@ statements after edits above them, and those rows were run again. The line
 of ``m03`` (the free-count update of ``tgr_alloc_group``) was rewritten when
 the free-list sums were moved ahead of the link check, so ``m03`` left the
 table and ``m31`` was drawn in its place. Every row was killed except
-``m19``, which was proved equivalent.
+``m19``, which was proved equivalent. No row is waived.
 
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived
 =======  ======  ========  ==========  =========
+agg      5       5         0           0
 alloc    3       3         0           0
 bucket   2       2         0           0
 csr      2       2         0           0
@@ -156,12 +160,32 @@ evb      2       2         0           0
 expire   2       2         0           0
 ingress  3       3         0           0
 lane     2       2         0           0
+quad     2       2         0           0
 trig     7       6         1           0
 walk     5       5         0           0
 =======  ======  ========  ==========  =========
+
+The rows of the ten units of ``tgr_top`` were measured by ``make mutants``.
+The rows ``m32`` to ``m38`` of ``agg`` and ``quad`` were measured by
+``bash dv/mutants/run.sh --units "agg quad" --jobs 2``, and the older rows
+were not run again with them. Each new row was killed at its first run, so
+no test was added for them. Three of them were stopped by an assertion of
+the design rather than by a check of the testbench.
+
+=====  ==========  ===================================================
+Row    Test        First failure
+=====  ==========  ===================================================
+m32    agg_bond    unexpected PRBS blocks on lane 0
+m33    agg_csr     a write of 0 to ``MODE`` answered with an error
+m34    agg_src     a protocol error pulse that the model does not give
+m35    agg_bond    a frame counter pulse without a take
+m36    agg_src     assertion ``a_pointers`` of ``tgr_agg_src``
+m37    quad_regs   assertion ``a_error_in_access`` of ``tgr_quad``
+m38    quad_regs   assertion ``a_rdata_in_read`` of ``tgr_quad``
+=====  ==========  ===================================================
 
 ``m19`` changes ``covered_age_r <= latency`` to ``covered_age_r < latency``
 in the row count of trigger admission. When the two are equal, both
 branches give zero rows. ``dv/mutants/equivalent/m19.eqy`` proves the
 changed block equal to the original with eqy, and ``make mutants`` reruns
-that proof. The figures were measured by ``make mutants``.
+that proof.

@@ -95,7 +95,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
-| `make mutants` | 30 planted one-line faults, each against its test | yes |
+| `make mutants` | 37 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles and the trailer bounds to 44 cycles | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
@@ -140,7 +140,7 @@ the section below says what is still missing.
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms | `make coverage` |
-| Mutants | every one killed or proved equivalent | 29 killed, 1 proved equivalent by eqy | `make mutants` |
+| Mutants | every one killed or proved equivalent | 29 of the 30 rows of `tgr_top` killed and 1 proved equivalent by eqy, the 7 rows of `tgr_agg` and `tgr_quad` killed, none waived | `make mutants`, and `bash dv/mutants/run.sh --units "agg quad"` for the new rows |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+450.7 ps after gate sizing), 173,838 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
@@ -191,8 +191,7 @@ the specification, the unit benches of `tgr_agg` and the top-level tests of
 `tgr_quad` are in the tree and in `make test`, `make lint` and `make elab`.
 Not done yet: the layout of `tgr_agg`, the chains between `tgr_top` and
 `tgr_agg` in `make -C syn boundary`, a proof of frame order through the merge
-and the bond, mutant rows for the new units, and synthesis of `tgr_quad` as a
-whole.
+and the bond, and synthesis of `tgr_quad` as a whole.
 
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -221,7 +220,7 @@ whole.
 | The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
-| Bonded lanes not complete | `tgr_agg` has not been laid out, `make -C syn boundary` holds no chain between `tgr_top` and `tgr_agg`, no proof covers frame order through the merge and the bond, the new units have no mutant rows, and `tgr_quad` is not synthesized as a whole. |
+| Bonded lanes not complete | `tgr_agg` has not been laid out, `make -C syn boundary` holds no chain between `tgr_top` and `tgr_agg`, no proof covers frame order through the merge and the bond, and `tgr_quad` is not synthesized as a whole. |
 | N = 1 load point skips triggers | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the lane is about 96 % busy, and trigger bursts fill the 32-entry trigger queue of the instances. `quad_load_n1_seed2` and `quad_load_n1_seed3` skip 9 to 10 and 30 to 32 triggers per instance, so they are listed as known and the target is missed at this load. Skipped triggers still give headers in order. |
 | `quad_mixed` fails in the receiver model | When an instance is held in core reset in mid-event while bonded mode is entered, the marker round comes next on its lane, and `tb_bond_rx` reports a marker inside an open event before it handles the reset. This fails 5 of 6 seeds, so `quad_mixed` is listed as known, and `make regress-quad` reports its failing seeds as known until the receiver model is fixed. |
 | LATE_HITS differs by two after core resets at arbitrary cycles | On seed 5 of `quad_mixed` instance 3 reads 9,038 late records where the reference model expects 9,040. A standalone `tgr_top` on the same inputs also reads 9,038, so the difference lies between the instance and its model, not in `tgr_quad`. The top-level tests of `tgr_top` align core resets to strobes and never see it. Which side is wrong has not been found. |
