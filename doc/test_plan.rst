@@ -109,6 +109,22 @@ core_reset_bcid    Core reset alone, twice, with a TRIG on the strobe in the
                    reset (the first is 1) and the L1ID counted from 0. The
                    second reset loads LATENCY 100 and WINDOW 2 programmed
                    without a BCR.
+core_reset_sweep   One record at each offset from -4 to +4 cycles around the
+                   assertion and the release of a core reset, with a strobe
+                   one cycle before, in or one cycle after the edge, stamped
+                   open or stale, and a BCR on the first strobe after the
+                   release. LATE_HITS must rise by the model's count after
+                   each record (108 cases). Listed as known, see the README.
+core_reset_random  150 core resets in mid-traffic at LATENCY 24 to 60, both
+                   edges drawn at random, often in the strobe cycle or next
+                   to it, with records waiting on every port across both
+                   edges and triggers in flight. An APB read of a counter or
+                   a write completes in the first cycle after each reset, and
+                   the other access follows. LATE_HITS is read during long
+                   resets and, with LOST_HITS, after every synchronizing BCR
+                   once no late record is in flight, and must equal the
+                   model's count each time. Seeds 48 to 50, listed as known,
+                   see the README.
 apb_reset          Register-file reset alone in mid-traffic, an APB read in
                    the first cycle after it. Registers read their defaults,
                    the core keeps its active LATENCY and WINDOW until the next
@@ -740,6 +756,8 @@ Cover point                                            Tests
 Record taken in the closing strobe's cycle             close_edge
 Record taken in the cycle after the closing strobe     close_edge, late_rule
 Record late by its stamp (unresolved or unsynced)      core_reset
+Late record taken in the cycle before a core reset     core_reset_sweep,
+                                                       core_reset_random
 Trigger skipped before synchronization                 core_reset
 Trigger skipped because its window is closed           latency_change
 Trigger skipped for capacity                           lost_triggers,

@@ -2582,6 +2582,7 @@ module tb_top;
 `include "tb_capacity.svh"
 `include "tb_edges.svh"
 `include "tb_release.svh"
+`include "tb_resets.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -2622,6 +2623,15 @@ module tb_top;
       "buffer_full": begin
         hits_mean = 40;
         crossings = 1500;
+      end
+      "core_reset_random": begin
+        hits_mean = 8;
+        drain = 8;
+        trig_spacing = 8;
+      end
+      "core_reset_sweep": begin
+        hits_mean = 0;
+        drain = 0;
       end
       "mixed": begin
         trig_spacing = 20;
@@ -2694,6 +2704,8 @@ module tb_top;
       "monitor_queue_full": test_monitor_queue_full();
       "counter_saturate": test_counter_saturate();
       "core_reset_bcid": test_core_reset_bcid();
+      "core_reset_random": test_core_reset_random();
+      "core_reset_sweep": test_core_reset_sweep();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
