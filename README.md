@@ -224,5 +224,5 @@ whole.
 | Bonded lanes not complete | `tgr_agg` has not been laid out, `make -C syn boundary` holds no chain between `tgr_top` and `tgr_agg`, no proof covers frame order through the merge and the bond, the new units have no mutant rows, and `tgr_quad` is not synthesized as a whole. |
 | N = 1 load point skips triggers | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the lane is about 96 % busy, and trigger bursts fill the 32-entry trigger queue of the instances. `quad_load_n1_seed2` and `quad_load_n1_seed3` skip 9 to 10 and 30 to 32 triggers per instance, so they are listed as known and the target is missed at this load. Skipped triggers still give headers in order. |
 | `quad_mixed` fails in the receiver model | When an instance is held in core reset in mid-event while bonded mode is entered, the marker round comes next on its lane, and `tb_bond_rx` reports a marker inside an open event before it handles the reset. This fails 5 of 6 seeds, so `quad_mixed` is listed as known, and `make regress-quad` reports its failing seeds as known until the receiver model is fixed. |
-| A late record taken in the cycle before a core reset is not counted | A record that is judged late and taken in the last cycle before `i_rst_n` falls is dropped without a count in LATE_HITS and LOST_HITS, although a late record must be counted and the counters are kept through a core reset. Records taken two or more cycles before the reset are counted, and records taken after it agree with the model. `core_reset_sweep` shows it for a strobe one cycle before, in and one cycle after the first reset cycle, and `core_reset_random` on seeds 48 to 50 loses exactly the 300, 293 and 282 late records that the model counts in those cycles, so the four tests are listed as known until the design is fixed. It is the likely cause of the difference of two on seed 5 of `quad_mixed` (instance 3 reads 9,038 where the model expects 9,040), which was not rerun to confirm it. |
+| A late record taken in the cycle before a core reset is not counted | A record that is judged late and taken in the last cycle before `i_rst_n` falls is dropped without a count in LATE_HITS and LOST_HITS, although a late record must be counted and the counters are kept through a core reset. Records taken two or more cycles before the reset are counted, and records taken after it agree with the model. `core_reset_sweep` shows it for a strobe one cycle before, in and one cycle after the first reset cycle, and `core_reset_random` on seeds 48 to 50 loses exactly the 300, 293 and 282 late records that the model counts in those cycles, so the four tests are listed as known until the design is fixed. On seed 5 of `quad_mixed` instance 3 takes two such records, one in the cycle before each of two of its core resets, which is the whole difference between its LATE_HITS of 9,038 and the model's 9,040. |
 | The ready of a source is a through path | `o_src_ready` of `tgr_agg` depends in the same cycle on the instance's raw level, the source reset and the lane's registered ready, so the chain into `i_lane_ready` of `tgr_top` has logic on both sides, and no boundary chain checks it yet. |
