@@ -359,12 +359,18 @@ module tgr_ingress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_count_r   <= '0;
       nofree_count_r <= '0;
     end else begin
-      late_count_r   <= late_count_nxt;
       nofree_count_r <= nofree_count_nxt;
     end
+  end
+
+  // Register the late count without a reset
+  // A record taken in the last cycle before a core reset is judged in the
+  // first cycle of the reset, and it must still reach LATE_HITS. The capture
+  // registers are reset, so the count is zero from the second reset cycle on.
+  always_ff @(posedge i_clk) begin
+    late_count_r <= late_count_nxt;
   end
 
   assign o_late_count   = late_count_r;
@@ -400,6 +406,10 @@ module tgr_ingress
   a_late_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late_count <= LATE_W'(NUM_PORTS))
   else $error("tgr_ingress: late count out of range");
+
+  a_late_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |=> o_late_count == '0)
+  else $error("tgr_ingress: late count after the first cycle of a core reset");
 
   a_nofree_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nofree_count <= NOFREE_W'(GRANTS))
