@@ -83,16 +83,21 @@
     check(all_outstanding() == 0, $sformatf("%s: %0d events still due", what, all_outstanding()));
   endtask
 
+  // Start up in independent mode
+  task automatic cut_start();
+    /* verilator no_inline_task */
+    allow_capacity_skip = 1;
+    hits_mean = 2;
+    start_up(CUT_LATENCY, WIN_MAX, 0);
+  endtask
+
   // (a) The idle from all ones, then the next header
   task automatic test_cut_header();
     /* verilator no_inline_task */
     cut_counts_t earlier;
     longint unsigned events_before;
     string what;
-    allow_capacity_skip = 1;
-    hits_mean = 2;
-    drain = 8;
-    start_up(CUT_LATENCY, WIN_MAX, 0);
+    cut_start();
     lanes_stall(10);
     run_quiet(CUT_LATENCY + 10);
     for (int round = 0; round < 8; round++) begin
@@ -126,10 +131,7 @@
     string what;
     int k;
     int lanes;
-    allow_capacity_skip = 1;
-    hits_mean = 2;
-    drain = 8;
-    start_up(CUT_LATENCY, WIN_MAX, 0);
+    cut_start();
     run_quiet(CUT_LATENCY + 10);
     foreach (cases[c]) begin
       k = cases[c][0];
@@ -163,10 +165,7 @@
     int k;
     int lanes;
     bit release_early;
-    allow_capacity_skip = 1;
-    hits_mean = 2;
-    drain = 8;
-    start_up(CUT_LATENCY, WIN_MAX, 0);
+    cut_start();
     run_quiet(CUT_LATENCY + 10);
     for (int round = 0; round < 8; round++) begin
       k = int'(urange(0, INSTANCES - 1));
