@@ -105,6 +105,14 @@ module tb_bond_rx
   } handover_t;
   handover_t handovers[$];
 
+  // Recent marker rounds since the restart, for handover markers that arrive after them
+  typedef struct {
+    longint unsigned offer_cycle;
+    int count;
+  } marker_mark_t;
+  localparam int MARKER_HISTORY = 16;
+  marker_mark_t marker_history[$];
+
   // Independent lane decoders
   bit ind_open[NUM_LANES];
   tb_agg_frame ind_frame[NUM_LANES];
@@ -270,9 +278,20 @@ module tb_bond_rx
   endfunction
 
   // Keep a handover marker in offer order until its count can be checked
+  // A lane with more skew can show its handover marker after a later marker
+  // round of the group has been read, so compare it with that round at once.
   function automatic void queue_handover(int lane, int count, longint unsigned offer);
     handover_t item;
     int index;
+    foreach (marker_history[i]) begin
+      if (marker_history[i].offer_cycle > offer) begin
+        if (count != marker_history[i].count) begin
+          error($sformatf("lane %0d: handover marker offered in cycle %0d carries count %0d, the next marker round carries %0d",
+                          lane, offer, count, marker_history[i].count));
+        end
+        return;
+      end
+    end
     item.lane = lane;
     item.count = count;
     item.offer_cycle = offer;
@@ -629,6 +648,8 @@ module tb_bond_rx
       since_marker = 0;
       marker_rounds++;
       marker_offers.push_back(entries[0].offer_cycle);
+      marker_history.push_back('{entries[0].offer_cycle, int'(first[MARKER_COUNT_LSB+:MARKER_COUNT_W])});
+      if (marker_history.size() > MARKER_HISTORY) void'(marker_history.pop_front());
       log_round(ROUND_MARKER, entries, 0);
 
       // Last marker round ends the group
@@ -795,6 +816,7 @@ module tb_bond_rx
     if (frame_open) cut_frames++;
     frame_open = 0;
     check_handovers(64'hFFFF_FFFF_FFFF_FFFF, 1);
+    marker_history.delete();
     group_on = 0;
     marker_expect = 0;
     prbs_run = 0;
