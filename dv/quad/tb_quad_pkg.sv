@@ -197,13 +197,16 @@ package tb_quad_pkg;
   endfunction
 
   // Whether an event can be the next of a board
-  function automatic bit board_expects(tb_scoreboard board, tb_lane_event event_seen);
+  // Triggers whose events vanished in a core reset of tgr_agg are passed over.
+  function automatic bit board_expects(int source, tb_scoreboard board, tb_lane_event event_seen);
     foreach (board.model.pending[i]) begin
       if (board.same_trigger(board.model.pending[i], event_seen) &&
           (!board.model.pending[i].bcid_known || board.model.pending[i].bcid == event_seen.bcid)) begin
         return 1;
       end
-      if (!board.model.pending[i].may_lose) break;
+      if (!board.model.pending[i].may_lose && !lossy[source].exists(board.model.pending[i].index)) begin
+        break;
+      end
     end
     return 0;
   endfunction
@@ -339,15 +342,17 @@ package tb_quad_pkg;
   // The triggers ahead of the matching one were lost by the instance (and
   // counted in the header) or had their events vanish in tgr_agg. Keep the
   // last lost ones that the header counts and drop the other vanished ones.
-  function automatic void pass_lossy(int k, tb_lane_event event_seen);
+  // The main model counts a dropped one in its tallies, which already hold
+  // every trigger of a board kept over a core reset.
+  function automatic void pass_lossy(int k, tb_model model, tb_lane_event event_seen, bit count_drops);
     tb_trigger kept[$];
     int found;
     int counted;
     int may_lose_ahead;
     tb_trigger trig;
     found = -1;
-    foreach (models[k].pending[i]) begin
-      trig = models[k].pending[i];
+    foreach (model.pending[i]) begin
+      trig = model.pending[i];
       if (boards[k].same_trigger(trig, event_seen) &&
           (!trig.bcid_known || trig.bcid == event_seen.bcid)) begin
         found = i;
@@ -358,30 +363,32 @@ package tb_quad_pkg;
     if (found <= 0) return;
     may_lose_ahead = 0;
     for (int i = 0; i < found; i++) begin
-      if (models[k].pending[i].may_lose) may_lose_ahead++;
+      if (model.pending[i].may_lose) may_lose_ahead++;
     end
     counted = 0;
     for (int i = 0; i < found; i++) begin
-      trig = models[k].pending[i];
+      trig = model.pending[i];
 
       // The instance lost the last triggers that the header counts
       if (trig.may_lose && may_lose_ahead - counted <= event_seen.lost) begin
         kept.push_back(trig);
       end else if (lossy[k].exists(trig.index)) begin
-        drop_lossy(k, trig);
+        if (count_drops) drop_lossy(k, trig);
+        else trig.received = 1;
       end else begin
         kept.push_back(trig);
       end
       if (trig.may_lose) counted++;
     end
-    for (int i = found; i < models[k].pending.size(); i++) kept.push_back(models[k].pending[i]);
-    models[k].pending = kept;
+    for (int i = found; i < model.pending.size(); i++) kept.push_back(model.pending[i]);
+    model.pending = kept;
   endfunction
 
   // Hand an event to the board that expects it
   function automatic void route_event(int source, tb_lane_event event_seen);
     while (drain_boards[source].size() > 0) begin
-      if (board_expects(drain_boards[source][0], event_seen)) begin
+      if (board_expects(source, drain_boards[source][0], event_seen)) begin
+        if (lossy[source].num() > 0) pass_lossy(source, drain_boards[source][0].model, event_seen, 0);
         drain_boards[source][0].on_event(event_seen);
         late_events[source]++;
         return;
@@ -389,7 +396,7 @@ package tb_quad_pkg;
       void'(drain_boards[source].pop_front());
     end
 
-    if (lossy[source].num() > 0) pass_lossy(source, event_seen);
+    if (lossy[source].num() > 0) pass_lossy(source, models[source], event_seen, 1);
     boards[source].on_event(event_seen);
   endfunction
 
