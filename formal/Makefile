@@ -33,7 +33,7 @@ count_results = passed=0; failed=0; \
 all:
 	@mkdir -p $(BUILD)
 	@rm -f $(RESULTS)
-	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES)) sby tasks and the Verilator twins, logs in build/formal"
+	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES) $(AGG_PROPERTIES) $(AGG_COVER_TASKS)) sby tasks and the Verilator twins, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(RESULTS) || true
 	@$(call count_results,$(RESULTS))
 
@@ -247,3 +247,100 @@ $(DEEP_RESULT): $(COVER_RESULT)
 	  echo "FAIL  conservation_deep  $$detail, status $${status:-none} $$where, see build/formal/conservation_deep" > $@; \
 	fi; \
 	echo "formal: finished conservation_deep ($${status:-no status}, $$seconds s)"
+
+# Merge and bond proofs and their simulation twin
+
+AGG_PROPERTIES := merge bond_1 bond_2 bond_4
+AGG_DEEP_PROPERTIES := chain
+AGG_COVER_TASKS := covers_chain covers_bond
+AGG_SIM_DIR := $(BUILD)/agg_sim
+AGG_SOURCES := aggpath.sby aggpath.f tgr_formal_aggpath.sv $(wildcard $(ROOT)/rtl/tgr_agg*.sv)
+AGG_RESULTS := $(foreach p,$(AGG_PROPERTIES) $(AGG_COVER_TASKS),$(BUILD)/agg_$(p).result) \
+  $(BUILD)/agg_twins.result
+RESULTS += $(AGG_RESULTS)
+DEEP_RESULTS += $(foreach p,$(AGG_DEEP_PROPERTIES),$(BUILD)/agg_$(p).result)
+
+# Covers of each task and the proof whose depth must reach them
+AGG_COVERS_covers_chain := fifo_full:merge merge_full_out:merge merge_pair:merge \
+  lane_full_out:chain
+AGG_COVERS_covers_bond := lane_pair:bond_1 span_one_lane:bond_1 span_two_lanes:bond_2 \
+  span_four_lanes:bond_4
+
+# Prove one merge or bond property
+$(foreach p,$(AGG_PROPERTIES) $(AGG_DEEP_PROPERTIES),$(BUILD)/agg_$(p).result): \
+  $(BUILD)/agg_%.result: $(AGG_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting agg_$*"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/agg_$* aggpath.sby $* > $(BUILD)/agg_$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	mode=$$(sed -n 's/^$*: mode //p' aggpath.sby); \
+	depth=$$(sed -n 's/^$*: depth //p' aggpath.sby); \
+	engine=$$(sed -n 's/^\(smtbmc\|abc\|btor\) /\1 /p' aggpath.sby); \
+	status=$$(cut -d' ' -f1 $(BUILD)/agg_$*/status 2>/dev/null); \
+	detail="$$mode depth $$depth, $$engine, $$seconds s"; \
+	if [ "$$status" = PASS ]; then \
+	  echo "PASS  agg_$*  $$detail" > $@; \
+	else \
+	  where=$$(grep -m1 -o "Assert failed in .*" $(BUILD)/agg_$*/logfile.txt 2>/dev/null); \
+	  echo "FAIL  agg_$*  $$detail, status $${status:-none} $$where, see build/formal/agg_$*" > $@; \
+	fi; \
+	echo "formal: finished agg_$* ($${status:-no status}, $$seconds s)"
+
+# Search the covers of one task
+# Every cover must be reached in a step below the depth of the proof named
+# with it, so that the proof sees the state.
+$(foreach p,$(AGG_COVER_TASKS),$(BUILD)/agg_$(p).result): $(BUILD)/agg_%.result: $(AGG_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting agg_$*"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/agg_$* aggpath.sby $* > $(BUILD)/agg_$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	log=$(BUILD)/agg_$*/logfile.txt; \
+	status=$$(cut -d' ' -f1 $(BUILD)/agg_$*/status 2>/dev/null); \
+	steps=""; missing=""; beyond=""; \
+	for pair in $(AGG_COVERS_$*); do \
+	  cover=$${pair%%:*}; proof=$${pair##*:}; \
+	  limit=$$(sed -n 's/^'$$proof': depth //p' aggpath.sby); \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\) at .*\.f_'$$cover'$$/\1/p' $$log 2>/dev/null | head -n 1); \
+	  if [ -z "$$step" ]; then missing="$$missing $$cover"; continue; fi; \
+	  steps="$${steps:+$$steps,} $$cover $$step"; \
+	  if [ -z "$$limit" ] || [ $$step -ge $$limit ]; then beyond="$$beyond $$cover"; fi; \
+	done; \
+	depth=$$(sed -n 's/^$*: depth //p' aggpath.sby); \
+	detail="cover depth $$depth, $$seconds s, steps$${steps:- none}"; \
+	if [ "$$status" = PASS ] && [ -z "$$missing" ] && [ -z "$$beyond" ]; then \
+	  echo "PASS  agg_$*  $$detail" > $@; \
+	else \
+	  echo "FAIL  agg_$*  $$detail, status $${status:-none}, unreached$${missing:- none}, beyond the proof depth$${beyond:- none}, see build/formal/agg_$*" > $@; \
+	fi; \
+	echo "formal: finished agg_$* ($${status:-no status}, $$seconds s)"
+
+# Run the merge and bond twins in Verilator
+$(BUILD)/agg_twins.result: $(AGG_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_agg.sv \
+  $(ROOT)/dv/formal_sim/tb_formal_agg.f
+	@mkdir -p $(AGG_SIM_DIR)
+	@echo "formal: building the merge and bond twins"
+	@start=$$(date +%s); \
+	if ! (cd $(ROOT) && verilator $(SIM_FLAGS) --top-module tb_formal_agg \
+	      -f dv/formal_sim/tb_formal_agg.f --Mdir build/formal/agg_sim/obj -o tb_formal_agg) \
+	      > $(AGG_SIM_DIR)/build.log 2>&1; then \
+	  echo "FAIL  agg_twins  Verilator build failed, see build/formal/agg_sim/build.log" > $@; \
+	  exit 0; \
+	fi; \
+	failed=""; \
+	for seed in $(SIM_SEEDS); do \
+	  echo "formal: merge and bond twins seed $$seed"; \
+	  if ! $(AGG_SIM_DIR)/obj/tb_formal_agg +seed=$$seed +cycles=$(SIM_CYCLES) \
+	       > $(AGG_SIM_DIR)/seed_$$seed.log 2>&1 || \
+	     ! grep -q "tb_formal_agg: PASS" $(AGG_SIM_DIR)/seed_$$seed.log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	detail="verilator, $(words $(SIM_SEEDS)) seeds of $(SIM_CYCLES) cycles, $$seconds s"; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS  agg_twins  $$detail" > $@; \
+	else \
+	  echo "FAIL  agg_twins  $$detail, failing seeds$$failed, see build/formal/agg_sim" > $@; \
+	fi
