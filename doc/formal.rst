@@ -786,11 +786,288 @@ Left out
   reset after the first cycle, and strobe spacing other than at least 12
   cycles.
 
+Merge and bond
+--------------
+
+The source FIFOs, the merge and the bond of ``tgr_agg`` carry the frames of
+the four instances onto one, two or four bonded lanes. Two properties are
+checked on four ``tgr_agg_src`` at a depth of four blocks, ``tgr_agg_merge``
+and ``tgr_agg_bond`` with its four ``tgr_agg_lane``. Frames are never
+interleaved, neither on the merged stream nor on the lanes, and every block
+of a source leaves once and in the order in which it entered.
+
+Harness
+~~~~~~~
+
+``formal/tgr_formal_aggpath.sv`` instantiates the units and connects them as
+``tgr_agg`` does, without the mode controller and the register file. Its
+parameter ``PART`` selects what it contains:
+
+=========  ====================================================================
+Part       Units and check points
+=========  ====================================================================
+chain      Sources, merge and bond. Checked on the merged stream and the
+           lanes.
+merge      Sources and merge, with the bond's ready free in every cycle.
+           Checked on the merged stream.
+bond       Bond and lanes, fed by a merged stream that the harness makes.
+           Checked on the lanes.
+=========  ====================================================================
+
+The harness drives every channel from free inputs and shapes them so that
+each rule holds by construction, which lets the same file run in
+simulation:
+
+=====================  ======================================================
+Channel                How the harness drives it
+=====================  ======================================================
+Instance block         A raw block, offered in any cycle and held until it
+                       is taken. The blocks of a source follow the frame
+                       rules of the source FIFO: a header, data blocks and a
+                       trailer, or a service block alone, with idles
+                       anywhere. Payloads are free, apart from the type
+                       byte and bits 62 and 63 (see Marks).
+Routing                Raw, to the FIFO. ``i_src_rst_n`` is high and the
+                       independent path is closed.
+Configuration          START_LEVEL, AM_PERIOD (16 to 65,535) and the lanes
+                       code are picked during reset and then fixed.
+                       START_LEVEL is 1 to 32 in simulation and 1 to 5 in
+                       the proofs, because with four FIFO entries every
+                       level above 4 behaves as 5.
+Lane command           CMD_BOND at the picked ``N`` from reset until its done
+                       pulse, and no command after it.
+Merged stream (bond)   Frames of any source, whole and one after another,
+                       each item held until it is taken, with the source
+                       field, source and last flag set as the merge sets
+                       them.
+Lane ready             Free on every lane in every cycle.
+=====================  ======================================================
+
+The only assumption in the proofs is that reset is asserted in the first
+cycle and released after it. Protocol errors, aborts, source resets and
+later core resets are left out by construction, not assumed away.
+
+Check points
+~~~~~~~~~~~~
+
+On the merged stream the harness reads every transfer from
+``tgr_agg_merge``. On the lanes it reads every block as the lane takes it,
+waits until every active lane has taken its block of the round and then
+reads the round in lane order, lane 0 first. Idles and markers are dropped.
+A header or service block names its source in its source field, and data
+blocks and trailers belong to the frame whose header came last, as in the
+Receiver section of the interface specification.
+
+The lane block is read in two ways. The harness has its own descrambler
+(x^58 + x^39 + 1, ``P[0]`` first, all ones after reset) that runs on every
+block taken from a lane. It also taps the block before the scrambler, as it
+enters the lane output register (``load``, ``load_payload`` and
+``load_sync`` of ``tgr_agg_lane``, read by hierarchical name). The proofs
+check the frames and the order on the tapped blocks (``TAP`` set), and
+check that every descrambled block equals its tap. The twin checks the
+frames and the order on the descrambled blocks.
+
+Marks
+~~~~~
+
+A watched source is picked by the solver and fixed during reset. When the
+solver sets the mark input for a block of that source, the block carries
+mark 1 in payload bits 62 and 63, and the next block it marks carries mark
+2. No unit reads these bits, and every unmarked block has them clear. If any
+two blocks of a source could leave out of order, a trace that marks them
+fails. A block that is lost before a later one leaves, or that leaves twice,
+also fails. In simulation a new pair is marked once the second block of the
+last pair has left.
+
+Properties
+~~~~~~~~~~
+
+==============  ==============================================================
+Property        Statement
+==============  ==============================================================
+merge_frames    On the merged stream a header or service block comes only
+                outside a frame, and a data block or trailer only inside
+                one. The source of every item equals the source field of its
+                header or service block, the last flag is set on trailers and
+                service blocks only, and no item is an abort.
+merge_hold      A merged item that is not taken is offered unchanged in the
+                next cycle.
+merge_pair      Marked block 1 leaves the merge once, as a block of the
+                watched source and with the content it entered with, source
+                field aside. Marked block 2 leaves once, after block 1.
+lane_frames     The frame rule of merge_frames holds on the lanes, read in
+                rounds.
+lane_rounds     No lane takes a block of the next round before every active
+                lane has taken its block of this round, and lanes ``N`` to 3
+                send idles only.
+lane_scrambled  Every block taken from a lane descrambles to the block tapped
+                before the scrambler.
+lane_pair       The statement of merge_pair holds on the lanes.
+==============  ==============================================================
+
+The twin adds a scoreboard that records every block of every source as it
+enters and compares every block that leaves, on the merged stream and on
+the lanes, with the record at its position (``a_merge_order``,
+``a_lane_order``). It also checks that no source has more blocks out than
+in (``a_counts``).
+
+Each property is an immediate assertion in the proofs and a concurrent
+assertion in the twin (``a_<property>``), on the same harness signals.
+``CHECK_FRAMES`` selects merge_frames, merge_hold, lane_frames, lane_rounds
+and lane_scrambled, and ``CHECK_ORDER`` the two pair properties. The units'
+own assertions sit under ``ifndef SYNTHESIS``, which ``read_slang``
+defines, so they take no part in the proofs. They run in the twin.
+
+Tasks and depth
+~~~~~~~~~~~~~~~
+
+The lanes set the depth. Each lane offers a block at most every six cycles,
+and after reset every lane sends one idle round and then the marker round
+of CMD_BOND, so the first frame round is taken in step 15 and the next in
+step 21. The bond tasks therefore run to depth 22, which includes a frame
+over two rounds at every ``N``. A frame over three rounds needs depth 28.
+With ``N = 1`` that proof takes about four minutes and runs in ``make
+formal-deep``. On the sources a FIFO is full in step 6 and the merge task
+runs to depth 12.
+
+================  =====  ======  =====  =====================================
+Task              Part   ``N``   Depth  Target
+================  =====  ======  =====  =====================================
+agg_merge         merge          12     ``make formal``
+agg_bond_1        bond   1       22     ``make formal``
+agg_bond_2        bond   2       22     ``make formal``
+agg_bond_4        bond   4       22     ``make formal``
+agg_covers_bond   bond   free    22     ``make formal``, cover
+agg_covers_chain  chain  free    16     ``make formal``, cover
+agg_twins         chain  by      sim    ``make formal``, Verilator
+                         seed
+agg_chain         chain  free    16     ``make formal-deep``
+agg_bond_1_deep   bond   1       28     ``make formal-deep``
+agg_covers_deep   bond   1       28     ``make formal-deep``, cover
+================  =====  ======  =====  =====================================
+
+The merge task shows, for any behaviour of the bond's ready, that the merged
+stream keeps the rules by which the harness makes the stream of the bond
+part, and the bond tasks show that every such stream leaves the lanes with
+its frames whole and in order. Taken together they check the whole path
+for as long as both hold, which is to depth 12. The chain task checks the
+whole path in one model to depth 16, where a marked block leaves the lanes
+after its FIFO was full.
+
+The two cover tasks name, for each cover, the proof whose depth must reach
+it, and fail when a cover is not reached or is reached in a step at or
+beyond that depth. Because the merge part has a free ready and the bond part
+a free stream, a state of the chain part is also a state of both.
+
+=================  ===========  ====  ======================================
+Cover              Proof        Step  State
+=================  ===========  ====  ======================================
+fifo_full          merge        6     The FIFO of the watched source is
+                                      full.
+merge_full_out     merge        8     Marked block 1 leaves the merge after
+                                      its FIFO was full.
+merge_pair         merge        9     Marked block 2 leaves the merge after
+                                      its FIFO was full.
+lane_full_out      chain        15    Marked block 1 leaves the lanes after
+                                      its FIFO was full.
+lane_pair          bond_1       15    Marked block 2 leaves the lanes.
+span_one_lane      bond_1       21    A frame leaves over two rounds, N = 1.
+span_two_lanes     bond_2       21    The same with N = 2.
+span_four_lanes    bond_4       21    The same with N = 4.
+span_three         bond_1_deep  27    A frame leaves over three rounds,
+                                      N = 1.
+=================  ===========  ====  ======================================
+
+Results
+~~~~~~~
+
+The run times below were measured by the result targets of ``make formal``
+for these tasks, two jobs in parallel, on the shared machine with three
+layout runs (load average 16 to 19). They took 6 minutes 36 seconds in all.
+The chain task and ``agg_bond_1_deep`` were run with ``sby`` alone, two
+tasks at a time, at the same load, and ``agg_covers_deep`` by its result
+target.
+
+================  ======  ======  ===============  ======  ======
+Task              Mode    Depth   Engine           Result  Time
+================  ======  ======  ===============  ======  ======
+agg_merge         bmc     12      smtbmc bitwuzla  PASS    121 s
+agg_bond_1        bmc     22      smtbmc bitwuzla  PASS    43 s
+agg_bond_2        bmc     22      smtbmc bitwuzla  PASS    166 s
+agg_bond_4        bmc     22      smtbmc bitwuzla  PASS    268 s
+agg_covers_bond   cover   22      smtbmc bitwuzla  PASS    69 s
+agg_covers_chain  cover   16      smtbmc bitwuzla  PASS    97 s
+agg_twins         sim     8 x     Verilator        PASS    21 s
+                          20,000
+                          cycles
+agg_chain         bmc     16      smtbmc bitwuzla  PASS    278 s
+agg_bond_1_deep   bmc     28      smtbmc bitwuzla  PASS    254 s
+agg_covers_deep   cover   28      smtbmc bitwuzla  PASS    14 s
+================  ======  ======  ===============  ======  ======
+
+``agg_bond_4`` takes half of its 540 s time-out at this load, more than the
+third that the other tasks of ``make formal`` keep to (see Run times and
+time-outs). Its last three steps take two thirds of the time, so one step
+less would halve it, but step 21 is the first in which a frame ends in its
+second round. Bitwuzla was the fastest engine on it: with the same task,
+bitwuzla finished step 17 after 33 s, ``abc bmc3`` after 64 s, boolector
+had reached step 16 after 83 s, and yices was still in step 16 after 90 s,
+when the three were stopped. The tap and the fixed ``N`` are there for
+speed. With ``N`` free and the first form of the order check (below), the
+bond part started step 19 after 237 s when it was checked on the
+descrambled blocks, and after 74 s when it was checked on the tap.
+
+A first form of the order check recorded one watched block at a free
+position and counted the blocks of its source in and out. On the bond part
+with ``N = 4`` and the order check alone, it started step 20 after 46 s and
+the marked pair after 44 s, so neither form is faster. The proofs use the
+pair, which needs no counter, and the twin keeps the counting scoreboard as
+well.
+
+Induction was not reached. ``abc pdr`` on the merge part and on the bond
+part with ``N = 1``, both with every property, ran for its 420 s budget
+without a result, and no strengthening invariants were written.
+
+The twins run in ``dv/formal_sim/tb_formal_agg.sv`` for eight seeds of
+20,000 cycles with the unit assertions active. The seeds take ``N`` in turn
+as 1, 2 and 4, offer from 0.3 to 3 times the load that the lanes carry,
+draw the lane ready at 50 % to 100 %, and stop a lane for up to 60 cycles
+now and then. AM_PERIOD is 16 to 55, so periodic marker rounds fall between
+the frames. A seed fails if no frame over three rounds left the lanes, no
+FIFO was full, fewer than two marker rounds were sent or no marked pair
+completed.
+
+Four changes to the units were made one at a time in a copy and run in the
+twin for two seeds of 3,000 cycles: a merge that ignores its frame lock,
+lanes 0 and 1 swapped in the frame rounds of the bond, a lane scrambler tap
+moved from bit 39 to bit 38, and a FIFO read pointer that skips a slot on a
+push and pop in the same cycle. Harness assertions failed on each of them,
+and the units' own assertions on all but the swapped lanes. The first two
+were also run in the proofs: ``agg_merge`` fails merge_frames in step 5 and
+``agg_bond_4`` fails lane_frames in step 15.
+
+Left out
+~~~~~~~~
+
+- Protocol errors, aborts and source resets, which the harness never
+  causes.
+- Mode changes other than the first CMD_BOND: resize, unbond, PRBS, and
+  the independent path with its handover markers.
+- Periodic marker rounds in the proofs. AM_PERIOD is at least 16 rounds,
+  beyond every depth here, so only the twins send them.
+- Frames over three rounds or more with two or four lanes, which only the
+  twins reach.
+- Payload bits 62 and 63 of unmarked blocks, which are always clear.
+- Lane skew at a receiver. The harness reads each block as its lane takes
+  it.
+- The mode controller, the register file and their counters.
+
 Run times and time-outs
 -----------------------
 
 A task that reaches its time-out fails. The time-out is 480 s for the
-list-path tasks and 540 s for the trigger-path tasks of ``make formal``, and
+list-path tasks and 540 s for the trigger-path, merge and bond tasks of
+``make formal``, and
 30 minutes for the covers task and the proofs of ``make formal-deep``. Each
 task of ``make formal`` should take no more than about a third of its
 time-out when it runs on a lightly loaded machine, so that a loaded

@@ -251,20 +251,22 @@ $(DEEP_RESULT): $(COVER_RESULT)
 # Merge and bond proofs and their simulation twin
 
 AGG_PROPERTIES := merge bond_1 bond_2 bond_4
-AGG_DEEP_PROPERTIES := chain
+AGG_DEEP_PROPERTIES := chain bond_1_deep
 AGG_COVER_TASKS := covers_chain covers_bond
+AGG_DEEP_COVER_TASKS := covers_deep
 AGG_SIM_DIR := $(BUILD)/agg_sim
 AGG_SOURCES := aggpath.sby aggpath.f tgr_formal_aggpath.sv $(wildcard $(ROOT)/rtl/tgr_agg*.sv)
 AGG_RESULTS := $(foreach p,$(AGG_PROPERTIES) $(AGG_COVER_TASKS),$(BUILD)/agg_$(p).result) \
   $(BUILD)/agg_twins.result
 RESULTS += $(AGG_RESULTS)
-DEEP_RESULTS += $(foreach p,$(AGG_DEEP_PROPERTIES),$(BUILD)/agg_$(p).result)
+DEEP_RESULTS += $(foreach p,$(AGG_DEEP_PROPERTIES) $(AGG_DEEP_COVER_TASKS),$(BUILD)/agg_$(p).result)
 
 # Covers of each task and the proof whose depth must reach them
 AGG_COVERS_covers_chain := fifo_full:merge merge_full_out:merge merge_pair:merge \
   lane_full_out:chain
 AGG_COVERS_covers_bond := lane_pair:bond_1 span_one_lane:bond_1 span_two_lanes:bond_2 \
   span_four_lanes:bond_4
+AGG_COVERS_covers_deep := span_three:bond_1_deep
 
 # Prove one merge or bond property
 $(foreach p,$(AGG_PROPERTIES) $(AGG_DEEP_PROPERTIES),$(BUILD)/agg_$(p).result): \
@@ -290,7 +292,8 @@ $(foreach p,$(AGG_PROPERTIES) $(AGG_DEEP_PROPERTIES),$(BUILD)/agg_$(p).result): 
 # Search the covers of one task
 # Every cover must be reached in a step below the depth of the proof named
 # with it, so that the proof sees the state.
-$(foreach p,$(AGG_COVER_TASKS),$(BUILD)/agg_$(p).result): $(BUILD)/agg_%.result: $(AGG_SOURCES)
+$(foreach p,$(AGG_COVER_TASKS) $(AGG_DEEP_COVER_TASKS),$(BUILD)/agg_$(p).result): \
+  $(BUILD)/agg_%.result: $(AGG_SOURCES)
 	@mkdir -p $(BUILD)
 	@echo "formal: starting agg_$*"
 	@start=$$(date +%s); \
@@ -302,7 +305,7 @@ $(foreach p,$(AGG_COVER_TASKS),$(BUILD)/agg_$(p).result): $(BUILD)/agg_%.result:
 	for pair in $(AGG_COVERS_$*); do \
 	  cover=$${pair%%:*}; proof=$${pair##*:}; \
 	  limit=$$(sed -n 's/^'$$proof': depth //p' aggpath.sby); \
-	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\) at .*\.f_'$$cover'$$/\1/p' $$log 2>/dev/null | head -n 1); \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\) at .*[ .]f_'$$cover'$$/\1/p' $$log 2>/dev/null | head -n 1); \
 	  if [ -z "$$step" ]; then missing="$$missing $$cover"; continue; fi; \
 	  steps="$${steps:+$$steps,} $$cover $$step"; \
 	  if [ -z "$$limit" ] || [ $$step -ge $$limit ]; then beyond="$$beyond $$cover"; fi; \

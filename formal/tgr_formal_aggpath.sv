@@ -619,8 +619,7 @@ module tgr_formal_aggpath
     );
     assign lane_descrambled[lane].sync = lane_block[lane][1:0];
     assign lane_plain[lane] = TAP ? lane_tap_r[lane] : lane_descrambled[lane];
-    assign lane_scrambled[lane] = !lane_take[lane] || !TAP ||
-        (lane_descrambled[lane] == lane_tap_r[lane]);
+    assign lane_scrambled[lane] = !lane_take[lane] || (lane_descrambled[lane] == lane_tap_r[lane]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -910,6 +909,14 @@ module tgr_formal_aggpath
         f_span_two_lanes : cover ((lanes_r == LANES_2) && (span_closed >= SPAN_W'(2)));
         f_span_four_lanes : cover ((lanes_r == LANES_4) && (span_closed >= SPAN_W'(2)));
       end
+    end
+  end
+`endif
+
+`ifdef CHECK_DEEP_COVERS
+  always_comb begin
+    if (i_rst_n) begin
+      f_span_three : cover (span_closed >= SPAN_W'(3));
     end
   end
 `endif
