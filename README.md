@@ -62,7 +62,7 @@ for software are in [sw/tgr_regs.h](sw/tgr_regs.h).
 | `rtl/` | RTL with `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) of the instance, `tgr_agg.f` of the companion block and `tgr_quad.f` and `tgr_quad_asap7.f` of the chip-level core |
 | `rtl/prim/` | RAM wrappers, FIFO, skid buffer, arbiter, voted register, SECDED |
 | `dv/` | unit and top-level testbenches, reference model, test list, Murphi models, mutants; `dv/agg/` and `dv/quad/` hold the benches of `tgr_agg` and `tgr_quad` and the receiver model of the bonded lanes |
-| `formal/` | SymbiYosys proofs of the list path and the trigger path |
+| `formal/` | SymbiYosys proofs of the list path, the trigger path and the merge and bond of `tgr_agg` |
 | `doc/` | specification, microarchitecture, design review, test plan, verification reports |
 | `syn/` | flow configuration, constraints and macro simulation models |
 | `sw/` | C register header |
@@ -96,8 +96,8 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 30 planted one-line faults, each against its test | yes |
-| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, and the simulation twins of every property | yes |
-| `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles and the trailer bounds to 44 cycles | no |
+| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, frame order through the merge and the bond, and the simulation twins of every property | yes |
+| `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
 | `make synth` | synthesis of the full instance `tgr_top` on ASAP7 and its timing before placement | no |
@@ -160,7 +160,10 @@ message queue, is proved to 44 cycles in `make formal-deep` only, because a
 shorter proof cannot reach it and at 44 cycles it takes more than a third of
 its time-out. In `make formal` both trailer bounds are checked by the
 simulation twins. The 80-cycle trailer bound with a full queue is checked in
-simulation only. The two Murphi models of
+simulation only. Frames through the source FIFOs (four blocks deep), the
+merge and the bond are proved never interleaved and in order, to 12 steps
+on the merged stream and to 22 on the lanes, where a frame ends in its
+second round, in `make formal`. The two Murphi models of
 `make model` explore about 2.5 million and 1.3 million states. The details
 are in [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
 The synthesis figures are taken before placement, without wire loads, and
@@ -214,6 +217,7 @@ whole.
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
 | Formal proofs are bounded | Conservation is proved to 12 steps in `make formal` and to 14 in `make formal-deep`, and single allocation to 17. Only the deep run reaches two prefetch reads in flight, a follow of the response register and a squash behind an uncorrectable pointer, so the induction invariants at depth 12 see these states only in the simulation twins. The harness injects the uncorrectable flag on the allocator's side only, so the bucket's drop of a follow behind a bad word and its error counts are checked by no proof. `conservation_deep` takes about a third of its 30-minute time-out. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
+| Merge and bond proofs are bounded | Frame order is proved to 12 steps through the source FIFOs and the merge and to 22 through the bond, and to 16 steps from the instances to the lanes in one model in `make formal-deep`. A frame over three rounds is reached only with one lane (28 steps, `make formal-deep`). `abc pdr` ran for 420 s on both parts without a result. `agg_bond_4` took 268 s of its 540 s time-out at a load average of 16 to 19. Source resets, protocol errors, mode changes after the first bond and periodic marker rounds are checked by no proof. |
 | `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | In the last `.ci/run`, at a load average of 9 to 10 with a layout run beside it, the slowest tasks of `make formal` took 152 s of 540 s (`header_order`) and 109 s of 480 s (`conservation`). At 16 to 18, before the trigger-path change and before the link response register, `conservation` took 326 s of its 480 s, so the list path is the part of the run closest to a time-out. A time-out counts as a failure. |
 | Trailer bound with a full walk message queue is checked in simulation only | The 16-cycle bound holds only for events whose rows never waited for the walk message queue. With the queue full, the trigger-path twins of `make formal` measure up to 37 cycles from header to trailer. The bound derived for that case, 80 cycles, is asserted in the trailer task of `make formal-deep` too, but it cannot fail within the proof depth of 44 cycles, so only the twins check it. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
