@@ -833,7 +833,10 @@ Configuration          START_LEVEL, AM_PERIOD (16 to 65,535) and the lanes
                        code are picked during reset and then fixed.
                        START_LEVEL is 1 to 32 in simulation and 1 to 5 in
                        the proofs, because with four FIFO entries every
-                       level above 4 behaves as 5.
+                       level above 4 behaves as 5. Levels above the FIFO
+                       depth, which the 32-entry FIFO does not allow, keep
+                       a long frame waiting until no other source holds a
+                       ready frame, and are kept as a wider case.
 Lane command           CMD_BOND at the picked ``N`` from reset until its done
                        pulse, and no command after it.
 Merged stream (bond)   Frames of any source, whole and one after another,

@@ -41,6 +41,7 @@ module tgr_formal_aggpath
   localparam int PART_BOND = 2;
   localparam int RECORDS = NUM_SOURCES << RECORD_W;
   localparam int COLOR_LSB = PAYLOAD_W - 2;
+  localparam logic [SRC_LEVEL_W-1:0] LEVEL_TOP = SRC_LEVEL_W'(LEVELS);
   localparam int SPAN_W = 3;
   localparam logic [SPAN_W-1:0] SPAN_MAX = '1;
 
@@ -118,6 +119,7 @@ module tgr_formal_aggpath
 
   // Configuration
   logic         [            1:0] lanes_code;
+  logic         [SRC_LEVEL_W-1:0] start_level;
   lanes_e                         lanes_r;
   logic         [  NUM_LANES-1:0] active_r;
   logic         [SRC_LEVEL_W-1:0] start_level_r;
@@ -236,13 +238,14 @@ module tgr_formal_aggpath
   // Sample the configuration in reset
   // A LANES parameter of 0 to 2 fixes the lanes code, and code 3, which is
   // not defined, stands for four lanes here.
-  assign lanes_code = (LANES < 0) ? i_lanes : 2'(LANES);
+  assign lanes_code  = (LANES < 0) ? i_lanes : 2'(LANES);
+  assign start_level = SRC_LEVEL_W'(i_start_level) + SRC_LEVEL_W'(START_LEVEL_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lanes_r <= lanes_code[1] ? LANES_4 : (lanes_code[0] ? LANES_2 : LANES_1);
       active_r <= lanes_code[1] ? 4'b1111 : (lanes_code[0] ? 4'b0011 : 4'b0001);
-      start_level_r <= SRC_LEVEL_W'(i_start_level % LEVELS) + SRC_LEVEL_W'(START_LEVEL_MIN);
+      start_level_r <= (start_level > LEVEL_TOP) ? LEVEL_TOP : start_level;
       am_period_r    <= (i_am_period < AM_PERIOD_W'(AM_PERIOD_MIN)) ?
           AM_PERIOD_W'(AM_PERIOD_MIN) : i_am_period;
       watch_source_r <= i_watch_source;
