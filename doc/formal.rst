@@ -1020,6 +1020,13 @@ speed. With ``N`` free and the first form of the order check (below), the
 bond part started step 19 after 237 s when it was checked on the
 descrambled blocks, and after 74 s when it was checked on the tap.
 
+The bond part was also run to depth 28 with ``sby`` alone, at the same
+load. With ``N = 2`` it passed after 1,101 s. With ``N = 4`` it reached its
+1,800 s time-out in step 27, after every earlier step had passed, so a frame
+over three rounds of four lanes is not proved. Neither run is in a make
+target, because the one that passed takes more than a third of the
+30-minute time-out.
+
 A first form of the order check recorded one watched block at a free
 position and counted the blocks of its source in and out. On the bond part
 with ``N = 4`` and the order check alone, it started step 20 after 46 s and
@@ -1058,8 +1065,8 @@ Left out
   the independent path with its handover markers.
 - Periodic marker rounds in the proofs. AM_PERIOD is at least 16 rounds,
   beyond every depth here, so only the twins send them.
-- Frames over three rounds or more with two or four lanes, which only the
-  twins reach.
+- Frames over three rounds or more with two or four lanes, which no make
+  target proves and the twins check.
 - Payload bits 62 and 63 of unmarked blocks, which are always clear.
 - Lane skew at a receiver. The harness reads each block as its lane takes
   it.
