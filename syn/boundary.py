@@ -14,6 +14,8 @@ SKEW = 50.0
 HERE = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.dirname(HERE)
 STAGES = {"routed": "6_ports.rpt", "synth": "1_ports.rpt"}
+# Chip inputs of tgr_top and of tgr_quad, which start a chain at the port budget
+CHIPS = ("top", "quad")
 
 
 class ReportError(Exception):
@@ -324,8 +326,10 @@ class Top:
         """Return the sink bit and the view element of every source bit, or None.
 
         None means that the two ports are not joined bit for bit, because a
-        chip port, a gate of tgr_top or another net lies between them."""
-        if source[0] == "top":
+        chip port, a gate of tgr_top or another net lies between them. Every
+        crossing in tgr_quad or tgr_agg gives None, because their nets are
+        not read."""
+        if source[0] in CHIPS:
             return None
         net = self.nets.get(source)
         other = self.nets.get(sink)
@@ -356,6 +360,15 @@ class Top:
         return {bit: (in_bits[place], f"{label} {place[0]}") for bit, place in out_places.items()}
 
 
+def chip_input(chip, port):
+    """Fail unless the chip top declares the driver of a chain as an input."""
+    module = "tgr_top" if chip == "top" else "tgr_quad"
+    with open(os.path.join(REPO, "rtl", f"{module}.sv")) as handle:
+        text = strip_comments(handle.read())
+    if not re.search(rf"^\s*input\b[^;\n]*?\b{port}\b\s*(\[[^\]]*\]\s*)*[,)]?\s*$", text, flags=re.M):
+        raise ReportError(f"{module} has no input {port}")
+
+
 def port_table(reports, unit, kind, port, what):
     """Return every bit of a port with its slack."""
     if unit not in reports:
@@ -379,7 +392,9 @@ def cross(state, source, sink, source_bits, sink_bits, top):
 
     Paired ports hand each bit on to its own partner. Other ports are joined
     every bit to every bit, so the worst bit of one side meets the worst of
-    the other."""
+    the other. One report of tgr_agg_src stands for all four sources, and an
+    array port over the sources in another unit of tgr_agg is joined to it
+    this way, so every source is checked with the worst element."""
     pairs = top.pairing(source, sink, source_bits, sink_bits)
     if pairs is None:
         worst = max(state.values(), key=lambda item: item[0])
@@ -403,7 +418,8 @@ def order(bit):
 def check_row(row, reports, top):
     """Return the margin of one chain and the figures of its worst path."""
     unit, port = split(row["driver"])
-    if unit == "top":
+    if unit in CHIPS:
+        chip_input(unit, port)
         state = {None: (IO_DELAY, [IO_DELAY], [port], None)}
         source_bits = [None]
     else:
@@ -490,7 +506,7 @@ def main():
     for row in rows:
         for name in [row["driver"], row["load"]] + row["through"]:
             unit = name.split(".")[0]
-            if unit == "top":
+            if unit in CHIPS:
                 continue
             if args.stage == "routed":
                 paths[unit] = os.path.join(args.ports, f"{unit}.rpt")
