@@ -26,13 +26,17 @@ PNR_UNITS ?= $(UNITS)
 
 # Run the flow for one design: $(1) name, $(2) size, $(3) flow targets
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/$$(case " $(AGG_UNITS) " in *" $(1) "*) echo config_agg.mk;; *) echo config.mk;; esac) \
+  DESIGN_CONFIG=$(CURDIR)/$$(case " $(AGG_UNITS) " in *" $(1) "*) echo config_agg.mk;; \
+    *) case "$(1)" in tgr_quad) echo config_quad.mk;; *) echo config.mk;; esac;; esac) \
   NUM_CORES=$(NUM_CORES) \
   DESIGN_NAME=$(1) TGR_SIZE=$(2) WORK_HOME=$(BUILD)/$(1) \
   LOG_DIR=$(BUILD)/$(1)/logs REPORTS_DIR=$(BUILD)/$(1)/reports \
   RESULTS_DIR=$(BUILD)/$(1)/results OBJECTS_DIR=$(BUILD)/$(1)/objects $(3)
 
-TOP_DIR := $(BUILD)/tgr_top
+# Design of make synth
+# tgr_quad reads config_quad.mk, the macro build of rtl/tgr_quad_asap7.f.
+SYNTH_TOP ?= tgr_top
+TOP_DIR := $(BUILD)/$(SYNTH_TOP)
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
 .PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth unit-ports unit-timing \
@@ -46,7 +50,7 @@ check-flow:
 	  command -v $$tool >/dev/null || { echo "flow: $$tool is not on PATH"; exit 1; }; \
 	done
 
-# Synthesize the full-size top and time it at the slow corner
+# Synthesize the full-size top or SYNTH_TOP and time it at the slow corner
 synth:
 	$(MAKE) synth-run
 	$(MAKE) synth-timing
@@ -54,8 +58,9 @@ synth:
 	@echo "synth: done, reports in $(TOP_DIR)/reports"
 
 synth-run: check-flow
-	@echo "synth: tgr_top at full size, log in $(TOP_DIR)/logs"
-	$(call ORFS,tgr_top,full,synth)
+	@case "$(SYNTH_TOP)" in tgr_top|tgr_quad) ;; *) echo "synth: SYNTH_TOP is tgr_top or tgr_quad"; exit 1;; esac
+	@echo "synth: $(SYNTH_TOP) at full size, log in $(TOP_DIR)/logs"
+	$(call ORFS,$(SYNTH_TOP),full,synth)
 
 define SYNTH_TIMING_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
@@ -79,7 +84,7 @@ export SYNTH_TIMING_TCL
 synth-timing: check-flow
 	@test -f $(NETLIST) || { echo "synth: $(NETLIST) is missing"; exit 1; }
 	@printf '%s\n' "$$SYNTH_TIMING_TCL" > $(TOP_DIR)/synth_timing.tcl
-	$(call ORFS,tgr_top,full,run RUN_SCRIPT=$(TOP_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing)
+	$(call ORFS,$(SYNTH_TOP),full,run RUN_SCRIPT=$(TOP_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing)
 	grep -v -e "STA-1111" -e "STA-1140" -e "^read_liberty" $(TOP_DIR)/logs/synth_timing.log > $(TOP_DIR)/reports/synth_timing.rpt
 	@grep -E "^(cells|macros|worst slack|tns)" $(TOP_DIR)/reports/synth_timing.rpt
 	@test $$(grep -c "^worst slack max" $(TOP_DIR)/reports/synth_timing.rpt) -eq 2 || \
