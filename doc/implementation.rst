@@ -11,18 +11,21 @@ when the flow or one of these tools is missing.
 Running the flow
 ----------------
 
-All settings are in ``syn/config.mk``, which serves the whole design and every
-unit. The top Makefile passes ``make synth`` and ``make pnr`` to
-``syn/Makefile``. Outputs go to ``build/syn/<design>`` (``results``,
-``reports``, ``logs`` and ``objects``), so you can delete that folder at any
-time. Flow runs use four threads unless you set ``NUM_CORES``.
+The settings are in ``syn/config.mk``, which serves ``tgr_top`` and every
+unit of it. The units of ``tgr_agg`` read ``syn/config_agg.mk`` and the
+synthesis of ``tgr_quad`` reads ``syn/config_quad.mk``. Both include
+``syn/config.mk`` and replace only the list of sources. The top Makefile
+passes ``make synth`` and ``make pnr`` to ``syn/Makefile``. Outputs go to
+``build/syn/<design>`` (``results``, ``reports``, ``logs`` and
+``objects``), so you can delete that folder at any time. Flow runs use four threads unless you set ``NUM_CORES``.
 
 ==========================  ==================================================
 Target                      What it does
 ==========================  ==================================================
-``make synth``              synthesizes the full-size ``tgr_top``, times the
-                            netlist at the slow corner and checks the voted
-                            registers
+``make synth``              synthesizes the full-size ``tgr_top``, or
+                            ``tgr_quad`` with ``SYNTH_TOP=tgr_quad``, times
+                            the netlist at the slow corner and checks the
+                            voted registers
 ``make -C syn gl``          simulates the synthesized netlist from unknown
                             state
 ``make -C syn gl-test``     runs the top-level smoke test on the synthesized
@@ -334,9 +337,14 @@ flop of its unit, and a path through a unit starts and ends at the same
 reference. Only the reference flops of the driving and the loading unit can
 differ, by up to the 50 ps that the top-level clock tree may leave between
 the reference flops of two units. A chain passes when its worst path, 150 ps
-of wire for every crossing between units, the allowance for gates in
-``tgr_top`` and 50 ps of skew, once per chain, add up to no more than
+of wire for every crossing between units, the allowance for gates outside
+the units and 50 ps of skew, once per chain, add up to no more than
 2,083 ps. Only setup is checked.
+
+A chain can also start at a chip input, ``top.<port>`` of ``tgr_top`` or
+``quad.<port>`` of ``tgr_quad``, which arrives at its own 625 ps budget. The
+script fails such a chain when the RTL of that top declares no input of
+that name.
 
 At every crossing between units the script decides which bits meet:
 
@@ -349,7 +357,8 @@ At every crossing between units the script decides which bits meet:
   ``tgr_expire`` to ``i_spl_list`` of ``tgr_alloc``.
 * Every other crossing, from a chip input or through gates or another net of
   ``tgr_top``, joins every bit to every bit, so the worst bit of one side
-  meets the worst bit of the other.
+  meets the worst bit of the other. This includes every crossing in
+  ``tgr_quad`` and ``tgr_agg``, whose nets the script does not read.
 
 The netlist of a unit flattens an array port into one vector, and the
 reports name the bits by their index in that vector. The slang front end
@@ -423,7 +432,9 @@ operands, and ``tgr_csr`` takes the sums into a register before its
 counters. The chains that end at ``tgr_csr.i_inc`` carry an allowance of
 250 ps for the lost-hit sum and 500 ps for the five-operand leak sum. These
 are allowances as well. The adders are timed only as part of the whole
-design by ``make synth``, before placement.
+design by ``make synth``, before placement. The gates of ``tgr_agg`` and
+``tgr_quad`` carry 25 ps each in the same column (see Chains of
+``tgr_quad``).
 
 Connections
 ~~~~~~~~~~~
@@ -535,14 +546,15 @@ csr.o_svc                lane.i_svc               service queue head mux / block
 csr.o_svc_valid          lane.i_svc_valid         service queue not empty / block pick   lane to enc       checked
 =======================  =======================  =====================================  ================  ========
 
-``syn/boundary.tsv`` holds 89 chains built from these connections. Each
-chain passes through at most one unit, for example from the link RAM of
+``syn/boundary.tsv`` holds 92 chains of ``tgr_top`` built from these
+connections. Each passes through at most one unit, for example from the link RAM of
 ``tgr_bucket`` through the cut decision of ``tgr_alloc`` to the splice queue
 of ``tgr_expire``, or from the held-row request of ``tgr_walk`` through the
 read grant of ``tgr_expire`` back to ``tgr_walk``. The
 chip inputs ``i_rst_n`` and ``i_lane_ready`` start chains through
 ``tgr_walk``, ``tgr_evb`` and ``tgr_lane``, which are checked with the chip
-input at its own 625 ps budget.
+input at its own 625 ps budget. The chains of ``tgr_quad`` follow under
+Chains of ``tgr_quad``.
 
 Changes to the RTL
 ~~~~~~~~~~~~~~~~~~
@@ -807,6 +819,134 @@ depends on whether the allocation takes a pool entry. The chain keeps
 +86.3 ps. The three raw level chains into ``tgr_csr.i_raw_active`` fit by
 +599.6 ps or more.
 
+Chains of ``tgr_quad``
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tgr_quad`` joins the lane of each instance to one source of ``tgr_agg``
+without gates of its own, and ``tgr_top`` passes the lane ports of
+``tgr_lane`` straight to its own ports. ``tgr_agg`` holds a few gates
+between its ports and its units, which no unit report times:
+
+=====================================  =======================================
+Signal                                 Gate in ``tgr_agg``
+=====================================  =======================================
+``o_src_ready``                        AND with the core reset ``i_rst_n``
+source valid into ``tgr_agg_src``      AND with ``i_rst_n``
+lane ready into ``tgr_agg_bond``       AND with ``i_rst_n``
+``o_lane_valid``                       AND with ``i_rst_n``
+``o_raw_req``                          OR with the inverted ``i_rst_n``
+counter pulses into ``tgr_agg_csr``    AND with ``i_rst_n``
+=====================================  =======================================
+
+In ``tgr_quad`` the core reset of ``tgr_agg`` is ``i_agg_rst_n``, and the
+core reset of each instance, ``i_rst_n[s]``, also drives ``i_src_rst_n`` of
+its source. The connections below have logic on both sides, with the same
+conventions as for ``tgr_top`` (``agg_`` stands for ``tgr_agg_``, and the
+other units are those of ``tgr_top``):
+
+=========================  ======================  =====================================  ==================
+Driver                     Load                    Logic                                  Chain
+=========================  ======================  =====================================  ==================
+agg_merge.o_pop            agg_src.i_pop           round-robin pick and output space /    from agg_src,
+                                                   head reload, pointers and counts       agg_bond
+agg_src.o_ready            lane.i_lane_ready       route ready and resets / lane take     lane to csr, from
+                                                   and slot tick                          lane, agg_bond,
+                                                                                          agg_mode, chip
+                                                                                          resets
+agg_src.o_proto_error      agg_csr.i_inc           frame check of the taken block /       from lane,
+                                                   registered increment                   agg_bond,
+                                                                                          agg_mode, chip
+                                                                                          resets
+agg_merge.o_frame_sent     agg_csr.i_inc           take of a last block / registered      from agg_bond
+                                                   increment
+agg_merge.o_abort_sent     agg_csr.i_inc           take of an abort / registered          from agg_bond
+                                                   increment
+agg_csr.o_config           agg_src.i_start_level   voted registers / start level compare  no
+agg_csr.o_config           agg_bond.i_am_period    voted registers / marker period        no
+                                                   compare, round choice
+agg_csr.o_config           agg_mode.i_mode         voted registers / step choice          no
+lane.o_lane_valid          agg_src.i_valid         block valid and reset / take, frame    agg_src to
+                                                   check                                  agg_bond, agg_csr
+lane.o_raw_active          agg_src.i_raw           raw mode register, or the raw          agg_src to lane,
+                                                   request in reset / route and frame     agg_bond, agg_csr
+                                                   check
+lane.o_raw_active          agg_mode.i_src_raw      as above / step and phase conditions   no
+=========================  ======================  =====================================  ==================
+
+``o_ind_valid`` and ``o_ind`` of ``tgr_agg_src`` come from no register.
+They carry the block of a source that is bound for its lane into the lane
+output register of ``tgr_agg_bond`` in the same cycle, so they appear only
+inside chains through ``tgr_agg_src``. The chain through the source ready
+runs from ``o_raw_active`` of ``tgr_lane``, from ``o_ind_ready`` of
+``tgr_agg_bond`` (a register of ``tgr_agg_lane``), from the route registers
+of ``tgr_agg_mode`` and from both core resets, through the ready logic of
+``tgr_agg_src`` and the AND gate of ``tgr_agg`` into ``i_lane_ready`` of
+``tgr_lane``, and on through the block tick into ``tgr_csr``. The raw
+request leaves ``tgr_agg_mode`` from a register, but it passes the OR gate
+of ``tgr_agg`` and, while an instance is in reset, the reset select of
+``o_raw_active`` in ``tgr_lane``, so it starts chains that run through
+``tgr_lane`` and then ``tgr_agg_src``.
+
+``syn/boundary.tsv`` holds 80 chains of ``tgr_quad``, grouped as follows:
+
+==============================================================  ======
+Group                                                           Chains
+==============================================================  ======
+between the units of ``tgr_agg``                                17
+from the source ready into ``tgr_lane``                         8
+from ``tgr_lane`` into the sources and the mode controller      12
+from the raw request through ``tgr_lane``                       8
+from the core reset of each instance                            14
+from the core reset of ``tgr_agg`` and the chip lane ready      21
+==============================================================  ======
+
+A chain may pass through up to three units and then carries a wire
+allowance for each of its four crossings. The ``top`` column gives 25 ps for
+each gate of the table above on the path of the chain, and 50 ps for the OR
+gate and its inverter on the path from ``i_agg_rst_n``. The buffers of the
+reset nets are taken as part of the chip input budget, as for ``i_rst_n``
+of ``tgr_top``. Ports of ``tgr_agg`` that are arrays over the sources or
+lanes meet the one report of ``tgr_agg_src`` every bit to every bit, so each
+source is checked with the worst element.
+
+Before placement, the five units were synthesized with ``make -C syn
+unit-ports PORT_UNITS="tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode
+tgr_agg_csr" NUM_CORES=2``. ``make -C syn boundary BOUNDARY_STAGE=synth``
+then read these reports and, given in ``BOUNDARY_ARGS`` with ``--report``,
+the committed routed reports of the ten units of ``tgr_top``. Of the 172
+chains, 168 fit and 4 fail. The 92 chains of ``tgr_top`` all fit. The
+failing and the tightest of the chains of ``tgr_quad`` are listed below,
+all with ``BOUNDARY_STAGE=synth``. In the chain column, lane (raw) is the
+path through ``tgr_lane`` to ``o_raw_active``, from its reset or from the
+raw request, and lane (valid) the path from its reset to ``o_lane_valid``.
+
+=====================================================================  ===========  ========================
+Chain                                                                  Margin       Measured by
+=====================================================================  ===========  ========================
+``i_rst_n`` through lane (raw), agg_src, lane to csr.i_block_tick      -58.7 ps     ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src, lane to csr.i_block_tick  -55.1 ps     ``make -C syn boundary``
+``i_rst_n`` through lane (raw), agg_src to lane.i_lane_ready           -13.7 ps     ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src to lane.i_lane_ready       -10.1 ps     ``make -C syn boundary``
+``i_rst_n`` through lane (raw), agg_src to agg_bond.i_ind_valid        +27.9 ps     ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src to agg_bond.i_ind_valid    +31.5 ps     ``make -C syn boundary``
+``i_rst_n`` through lane (valid), agg_src to agg_bond.i_ind_valid      +61.4 ps     ``make -C syn boundary``
+agg_mode.o_raw_req through lane, agg_src, lane to csr.i_block_tick     +496.8 ps    ``make -C syn boundary``
+agg_mode.o_raw_req through lane, agg_src to lane.i_lane_ready          +541.8 ps    ``make -C syn boundary``
+lane.o_raw_active through agg_src to lane.i_lane_ready                 +799.7 ps    ``make -C syn boundary``
+agg_bond.o_ind_ready through agg_src to lane.i_lane_ready              +897.7 ps    ``make -C syn boundary``
+agg_src.o_ready to lane.i_lane_ready                                   +1,058.0 ps  ``make -C syn boundary``
+=====================================================================  ===========  ========================
+
+The four failing chains start at a chip reset input at its 625 ps budget.
+In the routed ``tgr_lane`` the core reset reaches ``o_raw_active`` 227 ps
+later through the reset tree and the select, and the raw request 173 ps
+later. ``tgr_agg_src`` takes 147 ps from ``i_raw`` to ``o_ready``, and
+``tgr_lane`` 573 ps from ``i_lane_ready`` to its registers, and the chain
+carries three or four wire allowances. These chains must be fixed in the
+RTL, which has not been changed, and their rows keep the allowances given
+above. The reports of the units of ``tgr_agg`` have no wire load and no
+clock tree at this stage, so the routed margins are expected to be smaller.
+
 Results
 -------
 
@@ -853,6 +993,17 @@ the link write (update stage, write mux, SECDED encoder and a fanout of 33 to
 ``i_paddr`` to ``o_prdata``. Both were fixed in the RTL: the link write is
 registered before the RAM with a forwarding path for a read of the same
 word, and the APB read value and error are registered in the setup phase.
+
+Synthesis of ``tgr_quad``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_TOP=tgr_quad`` runs the same steps on ``tgr_quad``, from
+the files of ``rtl/tgr_quad_asap7.f`` and the macro models, with
+``syn/config_quad.mk``. ``tgr_top`` alone synthesizes to 173,838 cells and
+128 macros, so ``tgr_quad`` is about 760,000 cells and 512 macros.
+
+It has not been run. It was left until the layouts of the units of
+``tgr_agg`` had finished, which needed most of the memory of the machine.
 
 Units
 ~~~~~
@@ -1079,22 +1230,42 @@ Aggregator
 ~~~~~~~~~~
 
 ``tgr_agg`` joins the lanes of the four instances in ``tgr_quad``. It is not
-part of ``tgr_top``, but the flow takes it as a unit of its own, alone
-against the same clock, reference flop and 30 % port budgets as the units
-of ``tgr_top``. It is the last entry of ``UNITS`` in ``syn/Makefile``, so
-``make pnr`` and ``make -C syn unit-synth`` take it after the ten units of
-``tgr_top``. You run it alone with ``PNR_UNITS=tgr_agg``, ``UNITS=tgr_agg``
-or ``PORT_UNITS=tgr_agg``. ``make synth`` still synthesizes ``tgr_top``
-only.
+part of ``tgr_top``, but the flow takes it against the same clock, reference
+flop and 30 % port budgets as the units of ``tgr_top``. At about 63,000
+cells it is above the 40,000 cells under which every unit of ``tgr_top``
+synthesizes, so it is laid out unit by unit. Its five units are the last
+entries of ``UNITS`` in ``syn/Makefile``, and ``make pnr`` takes them after
+the ten units of ``tgr_top``:
 
-The units in ``AGG_UNITS`` of ``syn/Makefile`` read ``syn/config_agg.mk``
-instead of ``syn/config.mk``. It includes ``syn/config.mk`` and replaces
-only ``VERILOG_FILES`` with the sources of ``rtl/tgr_agg.f``, without the
-macro models. ``syn/config.mk`` is left as it was, because it is one of the
-sources in the fingerprint of every routed unit, and any change to it would
-make every committed port report stale. ``syn/constraint.sdc`` serves
-``tgr_agg`` unchanged. ``tgr_agg`` has no macro, and its RTL does not depend
-on ``TGR_SMALL``.
+=================  ===========================================================
+Unit               Contains
+=================  ===========================================================
+``tgr_agg_src``    the block FIFO, frame check and pass-through to the lane of
+                   one source
+``tgr_agg_merge``  the frame merge of the four sources
+``tgr_agg_bond``   the bonded rounds, the lane commands and the four lane
+                   output registers (``tgr_agg_lane``)
+``tgr_agg_mode``   the mode controller
+``tgr_agg_csr``    the register file
+=================  ===========================================================
+
+Only one ``tgr_agg_src`` is laid out, and its report stands for all four.
+The four instances in ``tgr_agg`` differ only in ``SOURCE``, the source
+number that they write into headers, service blocks and aborts.
+``tgr_agg`` as a whole is still a design of ``make -C syn unit-ports``,
+``unit-timing`` and ``unit-synth`` (with ``PORT_UNITS=tgr_agg`` or
+``UNITS=tgr_agg``), but it is not laid out.
+
+``tgr_agg`` and its units, the entries of ``AGG_UNITS`` in
+``syn/Makefile``, read ``syn/config_agg.mk`` instead of ``syn/config.mk``.
+It includes ``syn/config.mk`` and replaces only ``VERILOG_FILES`` with the
+sources of ``rtl/tgr_agg.f``, without the macro models. ``syn/config.mk`` is
+left as it was, because it is one of the sources in the fingerprint of every
+routed unit, and any change to it would make every committed port report
+stale. The fingerprint of a unit of ``tgr_agg`` follows its instances
+through ``rtl/tgr_agg.f`` and also covers ``syn/config_agg.mk``.
+``syn/constraint.sdc`` serves ``tgr_agg`` unchanged. ``tgr_agg`` has no
+macro, and its RTL does not depend on ``TGR_SMALL``.
 
 ``make -C syn unit-timing`` times the units in ``PORT_UNITS`` after ``make
 -C syn unit-ports`` has synthesized them. It writes ``reports/1_timing.rpt``
@@ -1106,56 +1277,62 @@ stops when the unit has not been synthesized or a figure is missing. Like
 the port report, the timing is taken before placement, without wire load
 and with an ideal clock, and the ports are timed against the 30 % budgets.
 
+Synthesis of ``tgr_agg``
+^^^^^^^^^^^^^^^^^^^^^^^^
+
 The figures below were measured on the RTL of ``tgr_agg`` as committed with
-this document, with ``NUM_CORES=2``. ``make -C syn unit-ports
-PORT_UNITS=tgr_agg`` synthesized the unit and wrote its port report, and
-``make -C syn unit-synth UNITS=tgr_agg`` and ``make -C syn unit-timing
-PORT_UNITS=tgr_agg`` then read that netlist.
+this document, with the pass-through of the independent path, and with
+``NUM_CORES=2``. ``make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg``
+synthesized the design, wrote its port report and timed it, and ``make -C
+syn unit-synth UNITS=tgr_agg`` and ``make -C syn tmr`` then read that
+netlist.
 
 ====================================  ============  ==========================
 Figure                                Value         Measured by
 ====================================  ============  ==========================
-Cells                                 63,116        ``make -C syn unit-synth
+Cells                                 62,697        ``make -C syn unit-synth
                                                     UNITS=tgr_agg``
+Flops                                 10,946        ``make -C syn unit-synth
+                                                    UNITS=tgr_agg``
+                                                    (``synth_stat.txt``)
 Macros                                0             ``make -C syn unit-synth
                                                     UNITS=tgr_agg``
-Worst slack, register to register     +1,247.7 ps   ``make -C syn unit-timing
+Worst slack, register to register     +1,277.4 ps   ``make -C syn unit-timing
                                                     PORT_UNITS=tgr_agg``
-Worst slack, input to register        +812.6 ps     ``make -C syn unit-timing
+Worst slack, input to register        +790.4 ps     ``make -C syn unit-timing
                                                     PORT_UNITS=tgr_agg``
-Worst slack, register to output       +1,170.1 ps   ``make -C syn unit-timing
+Worst slack, register to output       +1,157.9 ps   ``make -C syn unit-timing
                                                     PORT_UNITS=tgr_agg``
-Worst slack, input to output          +601.3 ps     ``make -C syn unit-timing
+Worst slack, input to output          +578.6 ps     ``make -C syn unit-timing
                                                     PORT_UNITS=tgr_agg``
 Worst slacks after sizing             unchanged     ``make -C syn unit-timing
                                                     PORT_UNITS=tgr_agg``
 Voted registers                       3, each with  ``make -C syn tmr`` with
                                       3 copies of   ``TOP_DIR`` and
                                       one flop per  ``NETLIST`` set to the
-                                      bit           unit's build
+                                      bit           design's build
 ====================================  ============  ==========================
 
 The port slacks agree with ``reports/1_ports.rpt`` of ``make -C syn
-unit-ports``. Gate sizing resized no gate and inserted no buffer. Of the
-63,116 cells, 11,222 are flops, most of them the 32-entry block FIFOs of
-the four ``tgr_agg_src`` instances. The count is above the 40,000 cells
-under which every unit of ``tgr_top`` synthesizes, and the memory that the
-router needs for ``tgr_agg`` has not been measured.
+unit-ports``. Gate sizing resized no gate and inserted no buffer. Most of
+the flops are the 32-entry block FIFOs of the four ``tgr_agg_src``
+instances. Before the independent path was made a pass-through into the lane
+register, the same targets gave 63,116 cells, +1,247.7 ps from register to
+register and +601.3 ps from input to output.
 
 The worst paths of each kind are:
 
-* Register to register: from the command register of ``tgr_agg_mode``
-  (``o_cmd``) through the command decode and the round choice of
-  ``tgr_agg_bond`` to the shift of its stage registers (``stage_r``),
-  826.9 ps from the clock through 15 gates.
-* Input to register: from a type bit of ``i_src_block`` through the frame
-  check and the route choice of ``tgr_agg_src`` to its head valid register,
-  637.0 ps after the input budget.
-* Register to output: from the raw mode register of ``tgr_agg_mode``
+* Register to register: from bit 0 to bit 29 of a counter of
+  ``tgr_agg_csr`` through its carry chain, 787.3 ps from the clock through
+  12 gates.
+* Input to register: from ``i_rst_n`` through 12 cells to the ready
+  register of ``tgr_agg_bond`` (``o_ready``), 660.0 ps after the input
+  budget. The flattened netlist does not name the logic on the way.
+* Register to output: from the raw route register of ``tgr_agg_mode``
   (``o_raw_to_fifo``) through the ready logic of ``tgr_agg_src`` to
-  ``o_src_ready``, 288.0 ps.
-* Input to output: from ``i_rst_n`` through the reset buffer tree and the
-  gate that closes the lanes during reset to ``o_lane_valid``, 231.9 ps.
+  ``o_src_ready``, 300.2 ps.
+* Input to output: from ``i_rst_n`` through four buffers and two gates
+  to ``o_src_ready``, 254.6 ps.
 
 The paths from an input straight to an output are listed below. In
 ``tgr_quad`` they join the connections to the instances and to the register
@@ -1164,30 +1341,36 @@ decode into chains.
 =================================================================  ===========
 Input to output                                                    Worst slack
 =================================================================  ===========
-``i_rst_n`` to ``o_lane_valid``                                    +601.3 ps
-``i_rst_n`` to ``o_src_ready``                                     +623.8 ps
-``i_rst_n`` to ``o_raw_req``                                       +626.5 ps
-``i_src_raw`` to ``o_src_ready``                                   +672.9 ps
-``i_src_rst_n`` to ``o_src_ready``                                 +675.7 ps
-``i_psel``, ``i_penable``, ``i_pwrite``, ``i_presetn`` to          +685.1 ps
+``i_rst_n`` to ``o_src_ready``                                     +578.6 ps
+``i_rst_n`` to ``o_lane_valid``                                    +607.6 ps
+``i_src_rst_n`` to ``o_src_ready``                                 +615.8 ps
+``i_src_raw`` to ``o_src_ready``                                   +619.3 ps
+``i_rst_n`` to ``o_raw_req``                                       +629.6 ps
+``i_psel``, ``i_penable``, ``i_pwrite``, ``i_presetn`` to          +691.0 ps
 ``o_prdata``
-``i_psel``, ``i_penable``, ``i_pwrite``, ``i_presetn`` to          +698.7 ps
+``i_psel``, ``i_penable``, ``i_pwrite``, ``i_presetn`` to          +703.0 ps
 ``o_pslverr``
 ``i_presetn`` to ``o_pready``                                      +811.8 ps
 =================================================================  ===========
 
 ``o_pready`` has no path from a register, and ``i_pprot`` reaches nothing.
+No path runs from ``i_src_valid`` or ``i_src_block`` to an output, because a
+block bound for a lane is taken into the lane output register of
+``tgr_agg_bond``.
+
+Layout of ``tgr_agg``
+^^^^^^^^^^^^^^^^^^^^^
+
+The five units were being laid out with ``make pnr`` when this document was
+committed, and none of their routed port reports is committed yet. ``make -C
+syn boundary`` therefore fails on the missing reports of the five units, and
+every chain of ``tgr_quad`` that names one of them fails as missing.
 
 Not run for ``tgr_agg``
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-``tgr_agg`` has not been laid out, so it has no routed figures, no hold
-figures and no committed port report. ``syn/boundary.py`` takes the
-fingerprint of ``tgr_agg`` from ``rtl/tgr_agg.f``, ``syn/config_agg.mk`` and
-the shared configuration, so ``make pnr PNR_UNITS=tgr_agg`` can write its
-report. The figures above were measured before the independent path of
-``tgr_agg_src`` was made a pass-through into the lane register, and were not
-taken again. ``syn/boundary.tsv`` holds
-no chain of ``tgr_quad``, so the connections between ``tgr_agg`` and the
-instances are not checked. No target of the flow synthesizes or lays out
-``tgr_quad`` as a whole.
+``tgr_agg`` is not laid out as a whole, so the balance of the reference
+flops of its units, hold across their boundaries and the wire allowance are
+not checked. The APB decode and read mux of ``tgr_quad`` join chip ports to
+the register files and no unit to another, and ``syn/boundary.py`` has no
+chip output as a load, so these paths are not checked either.
