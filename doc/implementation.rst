@@ -942,10 +942,60 @@ In the routed ``tgr_lane`` the core reset reaches ``o_raw_active`` 227 ps
 later through the reset tree and the select, and the raw request 173 ps
 later. ``tgr_agg_src`` takes 147 ps from ``i_raw`` to ``o_ready``, and
 ``tgr_lane`` 573 ps from ``i_lane_ready`` to its registers, and the chain
-carries three or four wire allowances. These chains must be fixed in the
-RTL, which has not been changed, and their rows keep the allowances given
-above. The reports of the units of ``tgr_agg`` have no wire load and no
-clock tree at this stage, so the routed margins are expected to be smaller.
+carries three or four wire allowances.
+
+The routed reports of the five units are committed in ``syn/ports`` (see
+Layout of ``tgr_agg``). With them ``make -C syn boundary`` reads all 15
+reports with current fingerprints and checks all 172 chains. The 92 chains
+of ``tgr_top`` fit, and of the 80 chains of ``tgr_quad`` 64 fit and 16 fail,
+so the check fails. The failing and the tightest chains are:
+
+=====================================================================  ===========  ========================
+Chain                                                                  Margin       Measured by
+=====================================================================  ===========  ========================
+``i_rst_n`` through lane (raw), agg_src to agg_bond.i_ind_valid        -488.9 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src to agg_bond.i_ind_valid    -485.3 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (valid), agg_src to agg_bond.i_ind_valid      -446.8 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw), agg_src to agg_bond.i_ind              -353.9 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src to agg_bond.i_ind          -350.3 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw), agg_src, lane to csr.i_block_tick      -227.1 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src, lane to csr.i_block_tick  -223.5 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw), agg_src to lane.i_lane_ready           -182.1 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw), agg_src to lane.i_lane_ready       -178.5 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through agg_src to agg_bond.i_ind_valid                -121.2 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw) to agg_src.i_raw                        -115.4 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw) to agg_src.i_raw                    -111.8 ps    ``make -C syn boundary``
+``i_rst_n`` through agg_src (source reset) to agg_bond.i_ind_valid     -101.9 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through agg_src (valid) to agg_bond.i_ind_valid        -64.5 ps     ``make -C syn boundary``
+``i_rst_n`` through lane (valid) to agg_src.i_valid                    -43.8 ps     ``make -C syn boundary``
+agg_mode.o_raw_req through lane, agg_src to agg_bond.i_ind_valid       -1.1 ps      ``make -C syn boundary``
+agg_mode.o_raw_req through lane, agg_src to agg_bond.i_ind             +133.9 ps    ``make -C syn boundary``
+agg_mode.o_raw_req through lane, agg_src, lane to csr.i_block_tick     +260.7 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through agg_src to lane.i_lane_ready                   +293.4 ps    ``make -C syn boundary``
+agg_mode.o_raw_req through lane, agg_src to lane.i_lane_ready          +305.7 ps    ``make -C syn boundary``
+``i_rst_n`` through agg_src (source reset) to lane.i_lane_ready        +312.3 ps    ``make -C syn boundary``
+lane.o_raw_active through agg_src to agg_bond.i_ind_valid              +324.5 ps    ``make -C syn boundary``
+agg_src.o_head_valid through agg_merge to agg_src.i_pop                +420.2 ps    ``make -C syn boundary``
+lane.o_raw_active through agg_src to lane.i_lane_ready                 +631.3 ps    ``make -C syn boundary``
+agg_bond.o_ind_ready through agg_src to lane.i_lane_ready              +707.1 ps    ``make -C syn boundary``
+agg_merge.o_pop to agg_src.i_pop                                       +749.8 ps    ``make -C syn boundary``
+agg_src.o_ready to lane.i_lane_ready                                   +974.7 ps    ``make -C syn boundary``
+=====================================================================  ===========  ========================
+
+The routed units take much longer from their inputs to their registers than
+before placement. ``tgr_agg_bond`` needs 954 ps from ``i_ind_valid`` and
+912 ps from ``i_ind`` (614 ps and 542 ps before placement), and its worst
+setup path runs from ``i_ind_valid`` to its stage registers.
+``tgr_agg_src`` needs 997 ps from ``i_raw`` and 895 ps from ``i_valid``
+(500 ps and 451 ps), and 266 ps from ``i_raw`` to ``o_ind_valid`` and
+316 ps to ``o_ready`` (89 ps and 147 ps). Every chain that starts at a chip
+reset and reaches one of these inputs through ``tgr_lane`` or through
+``tgr_agg_src`` fails, and so does the raw request on its way through the
+reset select of ``tgr_lane`` and ``tgr_agg_src`` into ``i_ind_valid``.
+These chains must be fixed in the RTL, which has not been changed, and
+their rows keep the allowances given above. Of the chains that start at
+an output of a unit, only that of the raw request fails, and the tightest
+of the others fits by +133.9 ps.
 
 Results
 -------
@@ -1361,10 +1411,30 @@ block bound for a lane is taken into the lane output register of
 Layout of ``tgr_agg``
 ^^^^^^^^^^^^^^^^^^^^^
 
-The five units were being laid out with ``make pnr`` when this document was
-committed, and none of their routed port reports is committed yet. ``make -C
-syn boundary`` therefore fails on the missing reports of the five units, and
-every chain of ``tgr_quad`` that names one of them fails as missing.
+Each unit of ``tgr_agg`` was laid out alone at full size with ``make pnr``,
+from the sources in the fingerprint of its port report, which are those
+committed with this document. The columns are those of Layout of units,
+and the figures come from ``make pnr`` and from ``make -C syn pnr-sta``,
+which ``make pnr`` calls on each unit.
+
+=============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
+Unit           Cells   Macros  Core area   Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
+=============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
+tgr_agg_src    13,201  0       4,315 um2   0                  +428.2 ps  +51.9 ps  +668.8 ps    +15.3 ps  241           165.9 ps              14.7 ps   passed
+tgr_agg_merge  1,063   0       187 um2     0                  +337.3 ps  +38.3 ps  +612.9 ps    +20.1 ps  76            90.5 ps               6.2 ps    passed
+tgr_agg_bond   8,273   0       2,640 um2   0                  +503.9 ps  +41.1 ps  +751.6 ps    +19.4 ps  477           138.0 ps              16.1 ps   passed
+tgr_agg_mode   407     0       90 um2      0                  +986.3 ps  +40.4 ps  +1,242.3 ps  +19.8 ps  38            80.1 ps               8.0 ps    passed
+tgr_agg_csr    3,408   0       1,074 um2   0                  +471.9 ps  +40.6 ps  +666.3 ps    +18.3 ps  36            144.6 ps              13.9 ps   passed
+=============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
+
+The worst setup path at WC runs from an input in every unit: in
+``tgr_agg_src`` from ``i_block`` to a FIFO slot, in ``tgr_agg_merge`` from
+``i_head_valid`` to ``o_pop``, in ``tgr_agg_bond`` from ``i_ind_valid`` to a
+stage register, in ``tgr_agg_mode`` from ``i_src_raw`` to the command
+register and in ``tgr_agg_csr`` from ``i_presetn`` to ``o_pslverr``. The
+reference latencies at WC range from 80.1 ps to 165.9 ps, and the top-level
+tree of ``tgr_quad`` must bring them within 50 ps of one another and of the
+units of the four instances.
 
 Not run for ``tgr_agg``
 ^^^^^^^^^^^^^^^^^^^^^^^
