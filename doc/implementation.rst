@@ -1049,11 +1049,45 @@ Synthesis of ``tgr_quad``
 
 ``make synth SYNTH_TOP=tgr_quad`` runs the same steps on ``tgr_quad``, from
 the files of ``rtl/tgr_quad_asap7.f`` and the macro models, with
-``syn/config_quad.mk``. ``tgr_top`` alone synthesizes to 173,838 cells and
-128 macros, so ``tgr_quad`` is about 760,000 cells and 512 macros.
+``syn/config_quad.mk``. The figures below were measured on the RTL as
+committed with this document, with ``NUM_CORES=2``, under ``/usr/bin/time
+-v`` for the memory and the time.
 
-It has not been run. It was left until the layouts of the units of
-``tgr_agg`` had finished, which needed most of the memory of the machine.
+===================================  =======================  ===========================
+Figure                               Value                    Measured by
+===================================  =======================  ===========================
+Cells                                758,699                  ``make synth
+                                                              SYNTH_TOP=tgr_quad``
+Macros                               512                      ``make synth
+                                                              SYNTH_TOP=tgr_quad``
+Area, macros included                352,579 um2              ``make synth
+                                                              SYNTH_TOP=tgr_quad``
+Worst setup slack                    +136.9 ps                ``make synth
+                                                              SYNTH_TOP=tgr_quad``
+Total negative slack                 0 ps                     ``make synth
+                                                              SYNTH_TOP=tgr_quad``
+Worst setup slack after sizing       +335.0 ps                ``make synth
+                                                              SYNTH_TOP=tgr_quad``
+Voted registers                      35, each with 3 copies   ``make synth
+                                     of one flop per bit      SYNTH_TOP=tgr_quad``
+Wall time of the three steps         24 min 15 s              ``/usr/bin/time -v``
+Peak memory of one process           3.6 GB                   ``/usr/bin/time -v``
+===================================  =======================  ===========================
+
+Yosys took 20 min 41 s and at most 3.1 GB. The largest process, 3.6 GB, was
+the OpenROAD run of the timing step. The machine had 23 GB, shared with a
+layout run of another design.
+
+The worst path before sizing is that of ``tgr_top``, from the operation
+register of a ``tgr_bucket_group`` update stage to its slot-valid flops, in
+instance 0. After sizing it runs in instance 3 from the free count of a
+``tgr_alloc_group`` to a steer register of ``tgr_ingress``, +115.7 ps
+tighter than the worst path of ``tgr_top`` alone after sizing. Like those
+of ``tgr_top``, these figures have no wire load and no clock tree, and the
+chains of ``tgr_quad`` are timed in one netlist without the wire and gate
+allowances of ``make -C syn boundary``. ``make -C syn gl`` and ``gl-test``
+were not run on this netlist, because both read the netlist of ``tgr_top``
+only.
 
 Units
 ~~~~~

@@ -191,9 +191,9 @@ the specification, the unit benches of `tgr_agg` and the top-level tests of
 `tgr_quad` are in the tree and in `make test`, `make lint` and `make elab`.
 The five units of `tgr_agg` are laid out, and the chains between them and
 those between `tgr_top` and `tgr_agg` are in `make -C syn boundary`, where
-16 of them fail (see known issues). Not done yet: a proof of frame order
-through the merge and the bond, mutant rows for the new units, and synthesis
-of `tgr_quad` as a whole.
+16 of them fail (see known issues). `tgr_quad` is synthesized as a whole.
+Not done yet: a proof of frame order through the merge and the bond, and
+mutant rows for the new units.
 
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
@@ -203,13 +203,14 @@ of `tgr_quad` as a whole.
 | Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
+| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+335.0 ps after gate sizing), 758,699 cells, 512 macros | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg`, `make -C syn unit-synth UNITS=tgr_agg` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Chains of `tgr_quad` fail on the routed units | `make -C syn boundary` fails 16 of the 80 chains of `tgr_quad`, by up to 488.9 ps. Fifteen start at a core reset of the chip and reach the independent path, the ready or the raw level input of `tgr_agg_src` through the reset select of `tgr_lane` or through the source, and one runs from the raw request through the same select and `tgr_agg_src` into `tgr_agg_bond` (-1.1 ps). The RTL has not been changed. |
+| Chains of `tgr_quad` fail on the routed units | `make -C syn boundary` fails 16 of the 80 chains of `tgr_quad`, by up to 488.9 ps. Fifteen start at a core reset of the chip and reach the valid or raw level input, the independent path or the ready of `tgr_agg_src`, through the reset logic of `tgr_lane` or of the source, and one runs from the raw request through the same select and `tgr_agg_src` into `tgr_agg_bond` (-1.1 ps). The RTL has not been changed. |
 | `tgr_top` not laid out | Every unit closes alone, but `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
