@@ -675,7 +675,10 @@ Lane ``k`` carries the blocks of instance ``k`` unchanged through one
 register stage, scrambled and paced by the instance, and all four lanes are
 on. The stage takes a block only when the lane may offer it within the block
 timing, so the instance can see its ready low for a few cycles more than
-with a released instance. ``STATUS.BONDED`` is clear.
+with a released instance. A block taken from the instance in cycle ``t`` is
+offered on the lane from cycle ``t + 1``, and a block that the stage holds
+at a core reset of the instance is still sent unchanged.
+``STATUS.BONDED`` is clear.
 
 Two exceptions apply after bonded mode or a core reset of ``tgr_agg``. A raw
 block bound for an independent lane is scrambled by the lane scrambler (this

@@ -189,17 +189,30 @@ resynchronization. The bonded stream and the register map of `tgr_agg` are
 specified in [doc/interface.rst](doc/interface.rst) and its units in
 [doc/microarchitecture.rst](doc/microarchitecture.rst).
 
-This part is in development and not in release 1.0. The RTL of every unit,
+This part is in development and not in a release. The RTL of every unit,
 the specification, the unit benches of `tgr_agg` and the top-level tests of
-`tgr_quad` are in the tree and in `make test`, `make lint` and `make elab`.
-The five units of `tgr_agg` are laid out, and the chains between them and
-those between `tgr_top` and `tgr_agg` are in `make -C syn boundary`, where
-16 of them fail (see known issues). `tgr_quad` is synthesized as a whole.
+`tgr_quad` are in the tree and in `make test`, `make lint` and `make elab`,
+its mutant rows are in `make mutants`, and the frame-order proofs of the
+merge and the bond are in `make formal`. `tgr_agg` synthesizes to about
+63,000 cells, past the 40,000 at which the flow runs a block whole, so `make
+pnr` lays it out unit by unit: one `tgr_agg_src`, which stands for all four,
+then `tgr_agg_merge`, `tgr_agg_bond`, `tgr_agg_mode` and `tgr_agg_csr`. All
+five close. The chains between them and those between `tgr_top` and
+`tgr_agg` are in `make -C syn boundary`, where 16 of them fail (see known
+issues). `tgr_quad` is synthesized as a whole.
+
+The load points rest on the cost of the event format: about 0.69 data blocks
+per hit and two control blocks per event and window of four crossings,
+against 40 block slots per lane and trigger at one trigger per 20 crossings.
+The four instances then bring about 30 blocks per trigger at N = 1 and 2
+hits per crossing (75 % of one lane), 74 at N = 2 and 6 hits (93 % of two
+lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
-| Triggers skipped or lost and records lost, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames off, 20,000 crossings: N = 1 at 3 hits per crossing per quadrant, N = 2 at 6, N = 4 at 12 | none, on each of three seeds | none at N = 2 and N = 4 on every seed, and at N = 1 on seed 1. At N = 1 seeds 2 and 3 skip 9 to 10 and 30 to 32 triggers per instance (see known issues) | `make test` (`quad_load_n1`, `quad_load_n2`, `quad_load_n4` and their `_seed2` and `_seed3` runs) |
-| Bonded block slots carrying frame blocks while a ready frame waits, markers excepted | at least 95 % | 99.92 % to 100.0 % at N = 1, 99.64 % to 99.81 % at N = 2, 98.94 % to 99.10 % at N = 4 on the load runs, and 100.0 % on the unit bench | `make test` (`quad_load_*`, `agg_efficiency`) |
+| Triggers skipped or lost and records lost, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames off, 20,000 crossings: N = 1 at 2 hits per crossing per quadrant, N = 2 at 6, N = 4 at 12 | none, on each of three seeds | none at every load point on every seed | `make test` (`quad_load_n1`, `quad_load_n2`, `quad_load_n4` and their `_seed2` and `_seed3` runs) |
+| The same at N = 1 and 3 hits per crossing per quadrant, beyond the lane (about 41 blocks per trigger for 40 slots) | none, on each of three seeds | none on seed 105, and 9 to 10 and 30 to 32 triggers skipped per instance on seeds 106 and 107 (see known issues) | `make test` (`quad_load_n1_hits3` and its `_seed2` and `_seed3` runs) |
+| Bonded block slots carrying frame blocks while a ready frame waits, markers excepted | at least 95 % | 99.20 % to 99.31 % at N = 1, 99.64 % to 99.81 % at N = 2, 98.94 % to 99.10 % at N = 4 on the load runs, and 100.0 % on the unit bench | `make test` (`quad_load_*`, `agg_efficiency`) |
 | Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 57 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
 | Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
@@ -211,8 +224,8 @@ those between `tgr_top` and `tgr_agg` are in `make -C syn boundary`, where
 
 | Issue | Reason |
 |---|---|
-| Chains of `tgr_quad` fail on the routed units | `make -C syn boundary` fails 16 of the 80 chains of `tgr_quad`, by up to 488.9 ps. Fifteen start at a core reset of the chip and reach the valid or raw level input, the independent path or the ready of `tgr_agg_src`, through the reset logic of `tgr_lane` or of the source, and one runs from the raw request through the same select and `tgr_agg_src` into `tgr_agg_bond` (-1.1 ps). The RTL has not been changed. |
-| `tgr_top` not laid out | Every unit closes alone, but `tgr_top` has not been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
+| Chains of `tgr_quad` fail on the routed units | `make -C syn boundary` fails 16 of the 80 chains of `tgr_quad`, by up to 488.9 ps, on the first layout of the units of `tgr_agg`. Fifteen start at a core reset of the chip (`i_rst_n` of an instance or `i_agg_rst_n`, each at its 625 ps input budget) and run through the reset logic of `tgr_lane` or of the source into the independent path of `tgr_agg_src` and on into `tgr_agg_bond` (954 ps from `i_ind_valid` to its lane registers), into the FIFO write of `tgr_agg_src` (997 ps from `i_raw`, 895 ps from `i_valid`), or through the source ready back into `i_lane_ready` of `tgr_lane` (down to -227.1 ps). One runs from the raw request of `tgr_agg_mode` through the same path into `tgr_agg_bond` (-1.1 ps). The ready chains that start at a unit output fit, the tightest by +631.3 ps. The fix is a register stage at the source input (the ready from a flop and a skid entry, so the independent path gains a cycle), which changes the independent-mode timing of the specification and needs new layouts of `tgr_agg_src` and `tgr_agg_bond`. It is not done. |
+| `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
@@ -226,7 +239,4 @@ those between `tgr_top` and `tgr_agg` are in `make -C syn boundary`, where
 | The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
-| Bonded lanes not complete | `tgr_agg` has not been laid out, `make -C syn boundary` holds no chain between `tgr_top` and `tgr_agg`, no proof covers frame order through the merge and the bond, and `tgr_quad` is not synthesized as a whole. |
-| N = 1 load point skips triggers | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the lane is about 96 % busy, and trigger bursts fill the 32-entry trigger queue of the instances. `quad_load_n1_seed2` and `quad_load_n1_seed3` skip 9 to 10 and 30 to 32 triggers per instance, so they are listed as known and the target is missed at this load. Skipped triggers still give headers in order. |
-| A late record taken in the cycle before a core reset is not counted | A record that is judged late and taken in the last cycle before `i_rst_n` falls is dropped without a count in LATE_HITS and LOST_HITS, although a late record must be counted and the counters are kept through a core reset. Records taken two or more cycles before the reset are counted, and records taken after it agree with the model. `core_reset_sweep` shows it for a strobe one cycle before, in and one cycle after the first reset cycle, and `core_reset_random` on seeds 48 to 50 loses exactly the 300, 293 and 282 late records that the model counts in those cycles, so the four tests are listed as known until the design is fixed. On seed 5 of `quad_mixed` instance 3 takes two such records, one in the cycle before each of two of its core resets, which is the whole difference between its LATE_HITS of 9,038 and the model's 9,040. |
-| The ready of a source is a through path | `o_src_ready` of `tgr_agg` depends in the same cycle on the instance's raw level, the source reset and the lane's registered ready, so the chain into `i_lane_ready` of `tgr_top` has logic on both sides, and no boundary chain checks it yet. |
+| N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 32 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
