@@ -92,6 +92,10 @@
     rst_n[held] = 1'b0;
     change_mode(mode_lanes == 0 ? LANE_COUNTS[urange(0, 2)] : 0);
     run_quiet(int'(urange(0, 20)));
+
+    // Release the reset at a falling edge. The strobe wait returns at a rising
+    // edge, where a write races the flops against what the assertions sample.
+    @(negedge clk);
     rst_n[held] = 1'b1;
     u_fast_cmd.send(FC_BCR);
     quad_count.held_changes++;

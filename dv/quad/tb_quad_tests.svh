@@ -457,6 +457,7 @@
       run_quiet(int'(urange(1, 20)));
       change_mode(path[i]);
       run_quiet(int'(urange(10, 40)));
+      @(negedge clk);
       rst_n[held] = 1'b1;
       u_fast_cmd.send(FC_BCR);
       run_quiet(int'(urange(60, 150)));
