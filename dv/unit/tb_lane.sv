@@ -625,6 +625,7 @@ module tb_lane;
     int start_words;
     int start_prbs;
     lane_word_t header;
+    service_t frame;
 
     // Follow the request through the reset, then take a word at once
     $display("tb_lane: raw: level in reset, word taken in the first cycle after it");
@@ -787,6 +788,30 @@ module tb_lane;
     add_event(3);
     drain();
     check(word_blocks == start_words + 5, "event after the reset not sent whole");
+
+    // Hold a service frame through a core reset and take it in the first cycle after it
+    $display("tb_lane: raw: service frame held through a core reset");
+    raw_req <= 1'b1;
+    repeat (20) @(posedge clk);
+    drain();
+    check(raw_active, "raw mode not in force before the reset");
+    ready_percent = 0;
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    add_service();
+    frame = svcs[0];
+    repeat (6) @(posedge clk);
+    check(svc_valid && svc == frame, "service frame not offered during the reset");
+    rst_n <= 1'b1;
+    @(posedge clk);
+    ready_percent = 100;
+    drain();
+    check(first_handshake == reset_cycle + 1, $sformatf(
+          "service frame taken %0d cycles after the reset", first_handshake - reset_cycle));
+    check(
+        first_block_raw && first_block_word.ctrl
+          && first_block_word.payload == {frame.value, frame.addr, frame.kind, BT_SERVICE},
+        "first block after a reset in raw mode is not the held service frame");
 
     $display("tb_lane: raw: %0d raw blocks, %0d entries, %0d exits, %0d entries from PRBS mode",
              raw_blocks, raw_rises, raw_falls, raw_from_prbs);
