@@ -557,8 +557,10 @@ Trailer         error, outside an event
 A lane that leaves the core reset in raw mode offers raw blocks without an
 idle first, and the chip block that asked for raw mode sees the reset itself.
 
-``i_presetn`` low returns every register and counter to its reset value. The
-core keeps running on its active LATENCY and WINDOW until the next BCR.
+``i_presetn`` low returns every register and counter to its reset value and
+empties the queue of service frames. A frame that the lane has already taken
+is still sent. The core keeps running on its active LATENCY and WINDOW until
+the next BCR.
 
 No port accepts a transfer while the logic behind it is in reset:
 ``o_cg_ready`` is low and strobes are ignored while ``i_rst_n`` is low,
