@@ -1044,17 +1044,30 @@ show a marker of the same count, and those markers form one round. From
 there the receiver reads one block from each member lane per round, lane 0
 first. Every later marker round must show markers on all ``N`` lanes in the
 same round, with the same count, one more than the previous marker round
-(modulo 65536); anything else is an error.
+(modulo 65536); anything else is an error. The last marker round is the
+exception, because each member lane leaves the group at its own last marker
+(see Rounds). The queue bound applies to a lane only while it is a member,
+and a stalled or late lane does not hold back the lanes that have left.
 
 Rounds
 ~~~~~~
 
 - A marker round with last clear is dropped.
-- A marker round with last set ends the group. Each member lane then looks
-  at its next block. If that is a marker with last clear, the lane joins the
-  new group. Otherwise the lane becomes independent, awaiting
-  resynchronization, and its next block (its instance's first idle) is
-  discarded by that rule.
+- A marker with last set ends the group, and it is read lane by lane. Once
+  every earlier round has been read, a member lane whose next block is a
+  marker with last set leaves the group at that marker on its own, without
+  waiting for the other lanes. It becomes independent, awaiting
+  resynchronization, and carries its instance's stream from its next block.
+  That block (its instance's first idle) is discarded by that rule. After the
+  first last marker no round of the group is read. Every other member lane
+  must show a last marker as its next block, with the lanes code of the
+  group and the same count, one more than the previous marker round. Any
+  other block there is an error.
+- In a resize, a lane that stays on shows the marker of the new ``N`` (last
+  clear) after its last marker, and it joins the new group as an
+  independent lane does. The new group starts when lanes 0 to ``N - 1`` all
+  show that marker, as under Alignment, even if a lane that goes off has not
+  yet shown its last marker.
 - A PRBS round is a round whose lane 0 carries a data block while no frame
   is open in the merged stream. Every member block is then checked against
   its lane's PRBS-31 generator, which restarts from all ones at the first

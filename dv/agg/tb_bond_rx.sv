@@ -97,6 +97,14 @@ module tb_bond_rx
   bit notice_seen[NUM_LANES];
   int join_lanes[NUM_LANES];
 
+  // Member lanes of an ending group, each due its own last marker
+  // The fields are kept per lane, because a lane that goes off in a resize
+  // can still be due its marker when the next group has ended too.
+  bit leaving[NUM_LANES];
+  int leave_lanes[NUM_LANES];
+  int unsigned leave_count[NUM_LANES];
+  longint unsigned leave_offer[NUM_LANES];
+
   // Handover markers whose count waits for the marker rounds offered before them
   typedef struct {
     int lane;
@@ -166,6 +174,7 @@ module tb_bond_rx
       prev_ready[k] = 0;
       blocks[k] = 0;
       member[k] = 0;
+      leaving[k] = 0;
       awaiting[k] = 1;
       recovery[k] = 1;
       notice_seen[k] = 0;
@@ -651,21 +660,6 @@ module tb_bond_rx
       marker_history.push_back('{entries[0].offer_cycle, int'(first[MARKER_COUNT_LSB+:MARKER_COUNT_W])});
       if (marker_history.size() > MARKER_HISTORY) void'(marker_history.pop_front());
       log_round(ROUND_MARKER, entries, 0);
-
-      // Last marker round ends the group
-      if (first[MARKER_LAST_BIT]) begin
-        last_marker_rounds++;
-        if (frame_open) begin
-          error($sformatf("last marker round inside a frame of source %0d", frame.source));
-          frame_open = 0;
-          cut_frames++;
-        end
-        group_on = 0;
-        for (int k = 0; k < group_lanes; k++) begin
-          member[k] = 0;
-          awaiting[k] = 1;
-        end
-      end
       return;
     end
     if (markers != 0) begin
@@ -719,16 +713,92 @@ module tb_bond_rx
     log_round(used == 0 ? ROUND_IDLE : ROUND_FRAME, entries, used);
   endfunction
 
+  function automatic bit is_last_marker(entry_t entry);
+    return !entry.notice && is_marker(entry.sync, entry.payload) &&
+        entry.payload[MARKER_LAST_BIT];
+  endfunction
+
+  // End the group at the first last marker that a member lane shows
+  // Every earlier round has been read by then, so the last marker round is
+  // counted here and each member lane leaves later at its own last marker.
+  // Waiting for the whole round would let a stalled lane hold back lanes
+  // that already carry their own instance's blocks.
+  function automatic void start_leave(entry_t entry);
+    round_log_t record;
+    check_handovers(entry.offer_cycle);
+    if (period_known && !am_period_changed && since_marker > am_period - 1) begin
+      error($sformatf("last marker round after %0d rounds, AM_PERIOD is %0d", since_marker,
+                      am_period));
+    end
+    if (frame_open) begin
+      error($sformatf("last marker round inside a frame of source %0d", frame.source));
+      frame_open = 0;
+      cut_frames++;
+    end
+
+    // Count the round
+    for (int k = 0; k < group_lanes; k++) begin
+      leaving[k] = 1;
+      leave_lanes[k] = group_lanes;
+      leave_count[k] = marker_expect;
+      leave_offer[k] = entry.offer_cycle;
+    end
+    marker_history.push_back('{entry.offer_cycle, int'(marker_expect)});
+    if (marker_history.size() > MARKER_HISTORY) void'(marker_history.pop_front());
+    marker_expect = (marker_expect + 1) % 65536;
+    am_period_changed = 0;
+    since_marker = 0;
+    marker_rounds++;
+    last_marker_rounds++;
+    marker_offers.push_back(entry.offer_cycle);
+    if (log_rounds) begin
+      record.offer_cycle = entry.offer_cycle;
+      record.kind = ROUND_MARKER;
+      record.lanes = group_lanes;
+      record.frame_blocks = 0;
+      record.measure = '0;
+      rounds.push_back(record);
+    end
+    group_on = 0;
+  endfunction
+
+  // Check the last marker of one lane and make the lane independent
+  function automatic void leave_lane(int lane, entry_t entry);
+    logic [63:0] payload;
+    payload = entry.payload;
+    if (!is_last_marker(entry)) begin
+      bad_block(lane, entry, $sformatf("where the last marker of count %0d is due",
+                                       leave_count[lane]));
+    end else begin
+      check_marker_fields(lane, entry);
+      if (payload[11:10] != lanes_code(leave_lanes[lane])) begin
+        error($sformatf("lane %0d: last marker lanes code %0d in a group of %0d lanes", lane,
+                        payload[11:10], leave_lanes[lane]));
+      end
+      if (payload[MARKER_COUNT_LSB+:MARKER_COUNT_W] != MARKER_COUNT_W'(leave_count[lane])) begin
+        error($sformatf("lane %0d: last marker count %0d, expected %0d", lane,
+                        payload[MARKER_COUNT_LSB+:MARKER_COUNT_W], leave_count[lane]));
+      end
+      if (entry.offer_cycle != leave_offer[lane]) begin
+        error($sformatf("lane %0d: last marker offered in cycle %0d, the first one in %0d", lane,
+                        entry.offer_cycle, leave_offer[lane]));
+      end
+    end
+    leaving[lane] = 0;
+    member[lane] = 0;
+    awaiting[lane] = 1;
+  endfunction
+
   // Start the group when lanes 0 to N - 1 show markers of one count
   // A lane with less skew can show the marker of a later group first, so
   // each lane keeps the group size of its own marker.
   function automatic bit try_start();
     int lanes;
     logic [63:0] first;
-    if (!member[0] || pending[0].size() == 0) return 0;
+    if (!member[0] || leaving[0] || pending[0].size() == 0) return 0;
     lanes = join_lanes[0];
     for (int k = 1; k < lanes; k++) begin
-      if (!member[k] || pending[k].size() == 0) return 0;
+      if (!member[k] || leaving[k] || pending[k].size() == 0) return 0;
     end
     first = pending[0][0].payload;
     for (int k = 1; k < lanes; k++) begin
@@ -757,6 +827,17 @@ module tb_bond_rx
     entry_t entry;
     do begin
       progress = 0;
+
+      // Lanes still due their last marker
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (!leaving[k]) continue;
+        drop_notices(k);
+        if (pending[k].size() == 0) continue;
+        leave_lane(k, pending[k].pop_front());
+        progress = 1;
+      end
+
+      // Independent lanes
       for (int k = 0; k < NUM_LANES; k++) begin
         while (!member[k] && pending[k].size() != 0) begin
           entry = pending[k].pop_front();
@@ -765,9 +846,19 @@ module tb_bond_rx
         end
       end
       if (!group_on && try_start()) progress = 1;
+
+      // Rounds of the group
       while (group_on) begin
         for (int k = 0; k < group_lanes; k++) begin
           drop_notices(k);
+          if (pending[k].size() != 0 && is_last_marker(pending[k][0])) begin
+            start_leave(pending[k][0]);
+            progress = 1;
+            break;
+          end
+        end
+        if (!group_on) break;
+        for (int k = 0; k < group_lanes; k++) begin
           if (pending[k].size() == 0) return;
         end
         for (int k = 0; k < group_lanes; k++) entries[k] = pending[k].pop_front();
@@ -807,6 +898,7 @@ module tb_bond_rx
       ind_open[k] = 0;
       ind_prbs[k] = 0;
       member[k] = 0;
+      leaving[k] = 0;
       awaiting[k] = 1;
       recovery[k] = 1;
       pending[k].delete();
@@ -937,6 +1029,19 @@ module tb_bond_rx
   // Summary line
   function automatic void report();
     check_handovers(64'hFFFF_FFFF_FFFF_FFFF);
+
+    // Flag a lane whose last marker never came
+    // A lane with a block still on offer or in flight may yet show it, and
+    // is only named, because the test ends before that block arrives.
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (!leaving[k]) continue;
+      if (delay[k].size() != 0 || (i_lane_valid[k] && !o_lane_ready[k])) begin
+        note($sformatf("lane %0d: last marker of count %0d not yet received at the end, unchecked",
+                       k, leave_count[k]));
+      end else begin
+        error($sformatf("lane %0d: last marker of count %0d never shown", k, leave_count[k]));
+      end
+    end
     release_frames(64'hFFFF_FFFF_FFFF_FFFF);
     note($sformatf({"%0d restarts, %0d groups, %0d marker rounds (%0d last), %0d handover markers,",
                     " %0d frame rounds, %0d idle rounds, %0d PRBS rounds, %0d aborts, %0d cut,",

@@ -30,6 +30,16 @@ AM_PERIOD - 1 rounds, PRBS rounds and the striping rule, and rebuilds the
 merged stream. Aborted frames are delivered with their reason, so that you can
 compare them too.
 
+The group ends lane by lane. As soon as one member lane shows a last marker at
+the head of its queue, the last marker round is counted, and from then on no
+round of the group is read. Each member lane then leaves at its own last
+marker, whose fields, count and offer cycle are checked, and carries its
+instance's blocks from the next block on. A stalled lane therefore holds back
+no lane that has already left, and the queue bound of a lane is checked only
+while it is a member, up to its last marker. Any other block where a last marker is due is an
+error. In a resize, the new group starts once lanes 0 to N - 1 show the marker
+of the new N, even while a lane that goes off is still due its last marker.
+
 Because the lanes reach the receiver with different skews, a frame that
 follows a switch on one lane can be complete before an earlier frame of the
 same source on a slower lane. The receiver therefore hands frames on in the
