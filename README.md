@@ -109,22 +109,31 @@ bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
 
 ## Release status
 
-This tree is release 1.0 of the instance `tgr_top`. Every feature of the
-instance is in the RTL and exercised at the top level, and
-[doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its tests and
-says where a check is made only in a unit test. The known issues below hold
-no data corruption and no hang. With the shipped flow, all ten units of
-`tgr_top` close with `make pnr`, and `make -C syn boundary` checks all 92
-chains between them from the committed port reports and passes. Every unit
-port is timed from the clock at a reference flop of the unit, and the
-top-level clock tree must balance these flops within 50 ps (see Constraints
-in [doc/implementation.rst](doc/implementation.rst)). The release figures
-below were measured on the RTL of the instance as committed, the raw lane
-mode included, which the instance leaves off while `i_lane_raw` is low.
+This tree holds release 1.0 of the instance `tgr_top` with one fix.
+Release 1.0 carried a counting fault: a record judged late and taken in the
+last cycle before a core reset (`i_rst_n`) was dropped without a count in
+LATE_HITS and LOST_HITS, although the specification counts every late record
+and keeps the counters through a core reset. `tgr_ingress` now registers
+its late count without a reset, so the count of that record still reaches
+the register file, and `core_reset_sweep` and `core_reset_random` check it.
+The fix goes into release 1.1 of the instance, which also needs
+`tgr_ingress` to close again in layout (see known issues).
 
-The bonded shared lanes (`tgr_agg` and `tgr_quad`) are not part of release
-1.0. Their RTL, specification and tests are in the tree and run in CI, and
-the section below says what is still missing.
+Every feature of the instance is in the RTL and exercised at the top level,
+and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
+tests and says where a check is made only in a unit test. The known issues
+below hold no data corruption and no hang. With the shipped flow, the ten
+units of `tgr_top` closed with `make pnr` on the RTL of release 1.0, and
+`make -C syn boundary` checks the 92 chains between them from the committed
+port reports. Every unit port is timed from the clock at a reference flop of
+the unit, and the top-level clock tree must balance these flops within 50 ps
+(see Constraints in [doc/implementation.rst](doc/implementation.rst)). The
+figures below were measured on the RTL of the instance as committed, with
+the fix, except where a row names release 1.0.
+
+The bonded shared lanes (`tgr_agg` and `tgr_quad`) are not part of a
+release. Their RTL, specification and tests are in the tree and run in CI,
+and the section below says what is still missing.
 
 ## Measured results
 
@@ -141,9 +150,9 @@ the section below says what is still missing.
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 29 of the 30 rows of `tgr_top` killed and 1 proved equivalent by eqy, the 7 rows of `tgr_agg` and `tgr_quad` killed, none waived | `make mutants`, and `bash dv/mutants/run.sh --units "agg quad"` for the new rows |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+450.7 ps after gate sizing), 173,838 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
-| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+579.7 ps after gate sizing), 173,143 cells, 128 macros | `make synth` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, on the RTL of release 1.0: `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, with the fix, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Chains between the units of `tgr_top` | every chain checked and fits | 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +86.3 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 and 401 to 500 pass on the RTL of the instance as committed | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
