@@ -114,7 +114,7 @@ core_reset_sweep   One record at each offset from -4 to +4 cycles around the
                    one cycle before, in or one cycle after the edge, stamped
                    open or stale, and a BCR on the first strobe after the
                    release. LATE_HITS must rise by the model's count after
-                   each record (108 cases). Listed as known, see the README.
+                   each record (108 cases).
 core_reset_random  150 core resets in mid-traffic at LATENCY 24 to 60, both
                    edges drawn at random, often in the strobe cycle or next
                    to it, with records waiting on every port across both
@@ -123,8 +123,7 @@ core_reset_random  150 core resets in mid-traffic at LATENCY 24 to 60, both
                    the other access follows. LATE_HITS is read during long
                    resets and, with LOST_HITS, after every synchronizing BCR
                    once no late record is in flight, and must equal the
-                   model's count each time. Seeds 48 to 50, listed as known,
-                   see the README.
+                   model's count each time. Seeds 48 to 50.
 apb_reset          Register-file reset alone in mid-traffic, an APB read in
                    the first cycle after it. Registers read their defaults,
                    the core keeps its active LATENCY and WINDOW until the next
@@ -1453,7 +1452,8 @@ quad_regs              register-file reset, the APB decode of every select
 quad_mixed             all of the above drawn at random, for
                        ``make regress-quad``
 lane_raw               raw mode of the instance lane, unit bench of
-                       ``tgr_lane``
+                       ``tgr_lane``, with a service frame held through a
+                       core reset and taken in the first cycle after it
 =====================  ======================================================
 
 The bench reads "a ready frame waits" as a frame open in the merged stream or
