@@ -125,7 +125,7 @@ tests and says where a check is made only in a unit test. The known issues
 below hold no data corruption and no hang. With the shipped flow, the ten
 units of `tgr_top` closed with `make pnr` on the RTL of release 1.0, and
 `make -C syn boundary` checks the 92 chains between them from the committed
-port reports. Every unit port is timed from the clock at a reference flop of
+port reports, all of which fit on the reports of release 1.0. Every unit port is timed from the clock at a reference flop of
 the unit, and the top-level clock tree must balance these flops within 50 ps
 (see Constraints in [doc/implementation.rst](doc/implementation.rst)). The
 figures below were measured on the RTL of the instance as committed, with
@@ -153,7 +153,7 @@ and the section below says what is still missing.
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+579.7 ps after gate sizing), 173,143 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, on the RTL of release 1.0: `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, with the fix, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Chains between the units of `tgr_top` | every chain checked and fits | 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +86.3 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
+| Chains between the units of `tgr_top` | every chain checked and fits | On the reports of release 1.0, 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +86.3 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL with the fix, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
@@ -234,6 +234,7 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Issue | Reason |
 |---|---|
 | Chains of `tgr_quad` fail on the routed units | `make -C syn boundary` fails 16 of the 80 chains of `tgr_quad`, by up to 488.9 ps, on the first layout of the units of `tgr_agg`. Fifteen start at a core reset of the chip (`i_rst_n` of an instance or `i_agg_rst_n`, each at its 625 ps input budget) and run through the reset logic of `tgr_lane` or of the source into the independent path of `tgr_agg_src` and on into `tgr_agg_bond` (954 ps from `i_ind_valid` to its lane registers), into the FIFO write of `tgr_agg_src` (997 ps from `i_raw`, 895 ps from `i_valid`), or through the source ready back into `i_lane_ready` of `tgr_lane` (down to -227.1 ps). One runs from the raw request of `tgr_agg_mode` through the same path into `tgr_agg_bond` (-1.1 ps). The ready chains that start at a unit output fit, the tightest by +631.3 ps. The fix is a register stage at the source input (the ready from a flop and a skid entry, so the independent path gains a cycle), which changes the independent-mode timing of the specification and needs new layouts of `tgr_agg_src` and `tgr_agg_bond`. It is not done. |
+| `tgr_ingress` misses setup with the late-count fix | Laid out again with `make pnr PNR_UNITS=tgr_ingress` after the fix, twice (with `NUM_CORES=2` and with the shipped 4, which gave the same layout), `tgr_ingress` routes with 0 violations and +13.4 ps of hold slack but misses setup by 44.2 ps at WC, where release 1.0 met it by +12.2 ps. The failing path runs from `i_free_count` through the four-way free-space ranking into `steer_item_r`, logic that the fix does not touch, so synthesis placed the unit differently and the margin was lost. The path must be shortened in the RTL before release 1.1. Because the routed port report of `tgr_ingress` is still that of release 1.0, its fingerprint no longer matches the sources, and `make -C syn boundary` reports it stale and fails the 17 chains that end or pass in `tgr_ingress`, besides the 16 chains of `tgr_quad` below. The 92 chains of `tgr_top` fitted on the reports of release 1.0. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
