@@ -246,6 +246,7 @@ plan_counters = {
     "Configuration copy repaired, also on a BCR strobe": ["repairs on BCR"],
     "PRBS mode entered and left": ["PRBS exits"],
     "First block after a core reset": ["first blocks after reset"],
+    "Late record taken in the cycle before a core reset": ["late before reset"],
 }
 plan = []
 try:

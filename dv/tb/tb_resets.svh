@@ -67,6 +67,15 @@
     return longint'(reset_late_history[at%RESET_HISTORY]);
   endfunction
 
+  // Count late records taken in the last cycle before a core reset
+  longint reset_late_before = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && cycle >= 2 && reset_rst_history[(cycle-1)%RESET_HISTORY]) begin
+      reset_late_before += model_late_after(cycle - 1) - model_late_after(cycle - 2);
+    end
+  end
+
   // One of two texts
   function automatic string pick_text(bit first, string first_text, string second_text);
     return first ? first_text : second_text;
@@ -391,6 +400,7 @@
          reset_exact_checks,
          reset_mismatches
          ));
+    info($sformatf("cover: late before reset %0d", reset_late_before));
     check(reset_near_strobe > 0, "no core reset with both edges next to a strobe");
     check(reset_every_port > 0, "no core reset with every port offering at both edges");
   endtask
@@ -521,4 +531,5 @@
     check_counters();
     info($sformatf("cover: %0d exact late checks, %0d mismatched", reset_exact_checks,
                    reset_mismatches));
+    info($sformatf("cover: late before reset %0d", reset_late_before));
   endtask
