@@ -75,8 +75,9 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
 `make formal` and `make coverage`. In a fresh clone with an empty `HOME` it
-passed in 1,792 s on eight cores with `TGR_BUILD_JOBS=2`, with `make test`
-at 127 passed, 0 failed and 3 known, while another CI run shared the
+passed in 1,859 s on eight cores with `TGR_BUILD_JOBS=4`, with `make test`
+at 138 passed, 0 failed and 2 known, `make mutants` at 37 of 37 and `make
+formal` at 16 of 16, while a random regression of three jobs shared the
 machine.
 
 `make test` and `make regress` compile the C++ of each testbench on every
