@@ -25,7 +25,6 @@ module tgr_ingress
 
   localparam int LIMIT_W = $clog2(GRANTS + 1);
   localparam int FIFO_COUNT_W = $clog2(STREAM_DEPTH + 1);
-  localparam int SLOT_W = $clog2(NUM_PORTS + 1);
   localparam int LATE_W = 4;
   localparam int NOFREE_W = 3;
   localparam logic [LIMIT_W-1:0] ALL_GRANTS = LIMIT_W'(GRANTS);
@@ -71,7 +70,8 @@ module tgr_ingress
   logic [NUM_PORTS-1:0] grant;
   logic [LIMIT_W-1:0] grant_count;
   logic [LIMIT_W-1:0] limit;
-  logic [NUM_PORTS-1:0][SLOT_W-1:0] slot;
+  logic [NUM_PORTS-1:0] pick[GRANTS];
+  stream_item_t pick_item[GRANTS];
 
   // Groups
   logic [NUM_GROUPS-1:0][FIFO_COUNT_W-1:0] fifo_count;
@@ -225,15 +225,20 @@ module tgr_ingress
       .i_req  (port_valid),
       .i_limit(limit),
       .o_gnt  (grant),
-      .o_count(grant_count)
+      .o_count(grant_count),
+      .o_pick (pick)
   );
 
-  // Number granted ports in port order
+  // Select the record of each grant position
+  // The arbiter orders the requests before the free counts arrive, so the
+  // records are muxed here and only the position of a group is late.
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      slot[p] = '0;
-      for (int q = 0; q < p; q++) begin
-        slot[p] = slot[p] + SLOT_W'(grant[q]);
+    for (int k = 0; k < GRANTS; k++) begin
+      pick_item[k] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pick[k][p]) begin
+          pick_item[k] = pick_item[k] | port_item[p];
+        end
       end
     end
   end
@@ -251,13 +256,14 @@ module tgr_ingress
   end
 
   // Steer the n-th granted record to the n-th able group
+  // Grants are counted in arbiter order from its pointer.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       steer_valid_nxt[g] = !nofree && able[g] && (position[g] < grant_count);
       steer_item_nxt[g]  = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (grant[p] && (slot[p] == SLOT_W'(position[g]))) begin
-          steer_item_nxt[g] = steer_item_nxt[g] | port_item[p];
+      for (int k = 0; k < GRANTS; k++) begin
+        if (position[g] == LIMIT_W'(k)) begin
+          steer_item_nxt[g] = pick_item[k];
         end
       end
     end

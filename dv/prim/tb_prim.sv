@@ -96,6 +96,7 @@ module tb_prim;
   logic [LIMIT_W-1:0] arb_limit;
   logic [  ARB_N-1:0] arb_gnt;
   logic [LIMIT_W-1:0] arb_count;
+  logic [  ARB_N-1:0] arb_pick  [ARB_G];
 
   tgr_rr_multi #(
       .N(ARB_N),
@@ -106,7 +107,8 @@ module tb_prim;
       .i_req  (arb_req),
       .i_limit(arb_limit),
       .o_gnt  (arb_gnt),
-      .o_count(arb_count)
+      .o_count(arb_count),
+      .o_pick (arb_pick)
   );
 
   // SECDED pair
@@ -417,6 +419,24 @@ module tb_prim;
     return grants;
   endfunction
 
+  // Name the k-th request from the pointer
+  function automatic logic [ARB_N-1:0] expected_pick(input logic [ARB_N-1:0] req, input int pointer,
+                                                     input int position);
+    logic [ARB_N-1:0] pick;
+    int seen;
+    pick = '0;
+    seen = 0;
+    for (int k = 0; k < ARB_N; k++) begin
+      if (req[(pointer+k)%ARB_N]) begin
+        if (seen == position) begin
+          pick[(pointer+k)%ARB_N] = 1'b1;
+        end
+        seen++;
+      end
+    end
+    return pick;
+  endfunction
+
   // Test the arbiter against a reference and for fairness
   task automatic test_arbiter();
     int pointer;
@@ -426,6 +446,7 @@ module tb_prim;
     int worst;
     int phase_start;
     logic [ARB_N-1:0] expected;
+    logic [ARB_N-1:0] picked;
     logic [ARB_N-1:0] last_grants;
     errors  = 0;
     pointer = 0;
@@ -458,6 +479,12 @@ module tb_prim;
       #1;
 
       // Compare with the reference
+      for (int k = 0; k < ARB_G; k++) begin
+        picked = expected_pick(arb_req, pointer, k);
+        if (arb_pick[k] !== picked) begin
+          report($sformatf("arbiter pick %0d is %b, expected %b", k, arb_pick[k], picked));
+        end
+      end
       expected = expected_grants(arb_req, limit, pointer);
       if (arb_gnt !== expected) begin
         report(

@@ -10,38 +10,76 @@ module tgr_rr_multi #(
     input  logic [      N-1:0] i_req,
     input  logic [LIMIT_W-1:0] i_limit,
     output logic [      N-1:0] o_gnt,
-    output logic [LIMIT_W-1:0] o_count
+    output logic [LIMIT_W-1:0] o_count,
+    output logic [      N-1:0] o_pick [G]
 );
 
   localparam int PTR_W = (N > 1) ? $clog2(N) : 1;
+  localparam int ORDER_W = $clog2(N + 1);
   localparam logic [LIMIT_W-1:0] MAX_GRANTS = LIMIT_W'(G);
-  localparam logic [PTR_W:0] WRAP = (PTR_W + 1)'(N);
 
   logic [PTR_W-1:0] ptr_r;
   logic [PTR_W-1:0] ptr_nxt;
   logic [LIMIT_W-1:0] limit;
+  logic [N-1:0][PTR_W-1:0] distance;
+  logic [N-1:0][ORDER_W-1:0] order;
+  logic [ORDER_W-1:0] requests;
   logic [LIMIT_W-1:0] granted;
   logic [N-1:0] gnt;
-  logic [PTR_W:0] index;
+
+  // Check the grant count
+  if (G > N) begin : g_grant_check
+    $error("tgr_rr_multi: G %0d is above N %0d", G, N);
+  end
 
   // Clamp limit
   assign limit = (i_limit > MAX_GRANTS) ? MAX_GRANTS : i_limit;
 
-  // Grant in order from pointer
+  // Place each request in order from the pointer
+  // The order does not depend on the limit, so a late limit only selects
+  // among requests already placed.
   always_comb begin
-    gnt     = '0;
-    granted = '0;
-    ptr_nxt = ptr_r;
-    index   = '0;
-    for (int k = 0; k < N; k++) begin
-      index = {1'b0, ptr_r} + (PTR_W + 1)'(k);
-      if (index >= WRAP) begin
-        index = index - WRAP;
+    for (int p = 0; p < N; p++) begin
+      distance[p] = (PTR_W'(p) >= ptr_r) ? PTR_W'(p) - ptr_r :
+          PTR_W'((PTR_W + 1)'(p + N) - {1'b0, ptr_r});
+    end
+    for (int p = 0; p < N; p++) begin
+      order[p] = '0;
+      for (int q = 0; q < N; q++) begin
+        if (i_req[q] && (distance[q] < distance[p])) begin
+          order[p] = order[p] + 1'b1;
+        end
       end
-      if (i_req[index[PTR_W-1:0]] && (granted < limit)) begin
-        gnt[index[PTR_W-1:0]] = 1'b1;
-        granted = granted + 1'b1;
-        ptr_nxt = (index[PTR_W-1:0] == PTR_W'(N - 1)) ? '0 : index[PTR_W-1:0] + 1'b1;
+    end
+  end
+
+  // Show the first G requests in order
+  always_comb begin
+    for (int k = 0; k < G; k++) begin
+      for (int p = 0; p < N; p++) begin
+        o_pick[k][p] = i_req[p] && (order[p] == ORDER_W'(k));
+      end
+    end
+  end
+
+  // Grant the first requests up to the limit
+  always_comb begin
+    requests = '0;
+    for (int p = 0; p < N; p++) begin
+      requests = requests + ORDER_W'(i_req[p]);
+    end
+    granted = (requests < ORDER_W'(limit)) ? LIMIT_W'(requests) : limit;
+    for (int p = 0; p < N; p++) begin
+      gnt[p] = i_req[p] && (order[p] < ORDER_W'(limit));
+    end
+  end
+
+  // Move the pointer past the last grant
+  always_comb begin
+    ptr_nxt = ptr_r;
+    for (int p = 0; p < N; p++) begin
+      if (gnt[p] && (order[p] == ORDER_W'(granted) - 1'b1)) begin
+        ptr_nxt = (p == N - 1) ? '0 : PTR_W'(p + 1);
       end
     end
   end
@@ -58,6 +96,16 @@ module tgr_rr_multi #(
   assign o_count = granted;
 
   // Assertions
+`ifndef SYNTHESIS
+  logic [N-1:0] pick_any;
+
+  always_comb begin
+    pick_any = '0;
+    for (int k = 0; k < G; k++) begin
+      pick_any = pick_any | o_pick[k];
+    end
+  end
+
   a_grant_requesters :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0)
   else $error("tgr_rr_multi: grant without request");
@@ -66,8 +114,23 @@ module tgr_rr_multi #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(o_gnt) <= int'(i_limit))
   else $error("tgr_rr_multi: too many grants");
 
+  a_grant_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(o_gnt) == int'(o_count))
+  else $error("tgr_rr_multi: grant count disagrees with the grants");
+
+  a_grant_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~pick_any) == '0)
+  else $error("tgr_rr_multi: grant outside the picks");
+
   a_pointer_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ptr_r) < N)
   else $error("tgr_rr_multi: pointer out of range");
+
+  for (genvar k = 0; k < G; k++) begin : g_pick_check
+    a_pick_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pick[k]))
+    else $error("tgr_rr_multi: pick %0d names more than one request", k);
+  end
+`endif
 
 endmodule
