@@ -120,7 +120,7 @@ File                            Lines       Reason
                                             parity, evaluated at elaboration
 ``prim/tgr_secded_enc.sv``      14 to 20    as above
 ``tgr_bucket_group.sv``         38 to 44    as above
-``prim/tgr_rr_multi.sv``        28          clamp of a grant limit above the
+``prim/tgr_rr_multi.sv``        36          clamp of a grant limit above the
                                             largest number of grants, the
                                             ``?:`` then arm
 ``tgr_trig_queue.sv``           138         clamp of the reference count,
