@@ -94,10 +94,11 @@ status     blank, ``waived: REASON`` or ``equivalent: REASON``
 =========  ===============================================================
 
 The ``test`` column defaults to the unit's own test. A unit without a test of
-its own name gets the first test whose file list contains the file (the
-``evb`` rows use ``walk``). The column can be edited by hand. The ``quad``
-rows were set to ``quad_regs`` by hand, because ``tgr_quad.sv`` is reached
-only through the file list of ``tgr_quad`` and no test is named ``quad``.
+its own name gets the first test whose file list contains the file, including
+the lists that it names with ``-f``. The ``evb`` rows use ``walk`` in this way,
+and a new row of ``tgr_quad.sv`` would get ``quad_independent``, the first
+test of ``tgr_quad``. The column can be edited by hand. The two ``quad`` rows
+name ``quad_regs``, which drives the APB decode that they change.
 
 A mutant that survives must get a new test, or it must be shown equivalent
 with ``eqy`` or ``mcy`` and marked ``equivalent:`` with the name of the proof.

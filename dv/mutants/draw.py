@@ -346,6 +346,24 @@ def candidates(path):
     return rows
 
 
+def list_files(filelist, seen=None):
+    """Every word of a file list and of the lists it names with -f, paths as the list gives them."""
+    seen = set() if seen is None else seen
+    path = os.path.join(ROOT, filelist)
+    if filelist in seen or not os.path.exists(path):
+        return []
+    seen.add(filelist)
+    words = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("//", 1)[0].split()
+            if len(fields) == 2 and fields[0] == "-f":
+                words += list_files(fields[1], seen)
+            else:
+                words += fields
+    return words
+
+
 def default_test(unit, relpath):
     lists = [os.path.join(ROOT, "dv", "tests.list")] + \
         sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "tests_*.list")))
@@ -359,8 +377,7 @@ def default_test(unit, relpath):
     if any(name == unit for name, _ in tests):
         return unit
     for name, filelist in tests:
-        path = os.path.join(ROOT, filelist)
-        if os.path.exists(path) and relpath in open(path).read().split():
+        if relpath in list_files(filelist):
             return name
     return unit
 
