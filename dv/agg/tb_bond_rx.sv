@@ -268,11 +268,17 @@ module tb_bond_rx
   // Name a block that breaks the rules, telling an unscrambled one apart
   function automatic void bad_block(int lane, entry_t entry, string where);
     if (looks_unscrambled(entry.sync, entry.raw)) begin
-      error($sformatf("lane %0d: unscrambled block %b/%016h %s", lane, entry.sync, entry.raw,
-                      where));
+      error($sformatf("lane %0d: unscrambled block %b/%016h %s", lane, entry.sync, entry.raw, where
+            ));
     end else begin
-      error($sformatf("lane %0d: block %b/%016h (descrambled %016h) %s", lane, entry.sync,
-                      entry.raw, entry.payload, where));
+      error($sformatf(
+            "lane %0d: block %b/%016h (descrambled %016h) %s",
+            lane,
+            entry.sync,
+            entry.raw,
+            entry.payload,
+            where
+            ));
     end
   endfunction
 
@@ -295,8 +301,13 @@ module tb_bond_rx
     foreach (marker_history[i]) begin
       if (marker_history[i].offer_cycle > offer) begin
         if (count != marker_history[i].count) begin
-          error($sformatf("lane %0d: handover marker offered in cycle %0d carries count %0d, the next marker round carries %0d",
-                          lane, offer, count, marker_history[i].count));
+          error($sformatf(
+                "lane %0d: handover marker offered in cycle %0d carries count %0d, the next marker round carries %0d",
+                lane,
+                offer,
+                count,
+                marker_history[i].count
+                ));
         end
         return;
       end
@@ -316,9 +327,13 @@ module tb_bond_rx
     while (handovers.size() != 0 && handovers[0].offer_cycle < limit) begin
       if (handovers[0].count != int'(marker_expect) &&
           !(restarting && handovers[0].count == (int'(marker_expect) + 1) % 65536)) begin
-        error($sformatf("lane %0d: handover marker offered in cycle %0d carries count %0d, the next marker round carries %0d",
-                        handovers[0].lane, handovers[0].offer_cycle, handovers[0].count,
-                        marker_expect));
+        error($sformatf(
+              "lane %0d: handover marker offered in cycle %0d carries count %0d, the next marker round carries %0d",
+              handovers[0].lane,
+              handovers[0].offer_cycle,
+              handovers[0].count,
+              marker_expect
+              ));
       end
       void'(handovers.pop_front());
     end
@@ -341,8 +356,8 @@ module tb_bond_rx
     // Handover marker
     if (entry.payload[MARKER_LAST_BIT]) begin
       if (entry.payload[11:10] != 2'd2) begin
-        error($sformatf("lane %0d: handover marker with lanes code %0d", lane,
-                        entry.payload[11:10]));
+        error($sformatf("lane %0d: handover marker with lanes code %0d", lane, entry.payload[11:10]
+              ));
       end
       queue_handover(lane, int'(count), entry.offer_cycle);
       handover_markers++;
@@ -428,8 +443,8 @@ module tb_bond_rx
         expected = prbs_next(history);
         ind_prbs_history[lane] = history;
         if (entry.raw != expected) begin
-          error($sformatf("lane %0d: PRBS-31 block %016h, expected %016h", lane, entry.raw,
-                          expected));
+          error($sformatf("lane %0d: PRBS-31 block %016h, expected %016h", lane, entry.raw, expected
+                ));
         end
         prbs_blocks++;
         return;
@@ -475,7 +490,7 @@ module tb_bond_rx
           error($sformatf("lane %0d: header inside an event", lane));
           cut_frames++;
         end
-        ind_open[lane] = 1;
+        ind_open[lane]  = 1;
         ind_frame[lane] = new_frame(lane, 0);
         ind_frame[lane].blocks.push_back(ctrl_block(payload));
       end
@@ -518,8 +533,12 @@ module tb_bond_rx
       BT_HEADER: begin
         if (payload[63:52] != 0) bad_block(lane, entry, "is a header with reserved bits set");
         if (frame_open) begin
-          error($sformatf("lane %0d: header of source %0d inside a frame of source %0d", lane,
-                          payload[51:50], frame.source));
+          error($sformatf(
+                "lane %0d: header of source %0d inside a frame of source %0d",
+                lane,
+                payload[51:50],
+                frame.source
+                ));
           cut_frames++;
         end
         frame_open = 1;
@@ -538,8 +557,12 @@ module tb_bond_rx
       end
       BT_SERVICE: begin
         if (frame_open) begin
-          error($sformatf("lane %0d: service block of source %0d inside a frame of source %0d",
-                          lane, payload[15:14], frame.source));
+          error($sformatf(
+                "lane %0d: service block of source %0d inside a frame of source %0d",
+                lane,
+                payload[15:14],
+                frame.source
+                ));
         end
         item = new_frame(int'(payload[15:14]), 1);
         item.blocks.push_back(clear_source(ctrl_block(payload)));
@@ -556,8 +579,12 @@ module tb_bond_rx
           error($sformatf("lane %0d: abort of source %0d outside a frame", lane, payload[9:8]));
         end else begin
           if (int'(payload[9:8]) != frame.source) begin
-            error($sformatf("lane %0d: abort names source %0d, open frame is of source %0d",
-                            lane, payload[9:8], frame.source));
+            error($sformatf(
+                  "lane %0d: abort names source %0d, open frame is of source %0d",
+                  lane,
+                  payload[9:8],
+                  frame.source
+                  ));
           end
           frame.aborted = 1;
           frame.reason = int'(payload[11:10]);
@@ -593,9 +620,14 @@ module tb_bond_rx
     logic [PRBS_W-1:0] history;
     if (verbose) begin
       for (int k = 0; k < group_lanes; k++) begin
-        note($sformatf("round offered in cycle %0d, lane %0d: %b raw %016h payload %016h",
-                       entries[k].offer_cycle, k, entries[k].sync, entries[k].raw,
-                       entries[k].payload));
+        note($sformatf(
+             "round offered in cycle %0d, lane %0d: %b raw %016h payload %016h",
+             entries[k].offer_cycle,
+             k,
+             entries[k].sync,
+             entries[k].raw,
+             entries[k].payload
+             ));
       end
     end
 
@@ -604,8 +636,13 @@ module tb_bond_rx
     // Every block of a round is offered in the same cycle
     for (int k = 1; k < group_lanes; k++) begin
       if (entries[k].offer_cycle != entries[0].offer_cycle) begin
-        error($sformatf("round on lanes 0 to %0d: lane %0d offered in cycle %0d, lane 0 in %0d",
-                        group_lanes - 1, k, entries[k].offer_cycle, entries[0].offer_cycle));
+        error($sformatf(
+              "round on lanes 0 to %0d: lane %0d offered in cycle %0d, lane 0 in %0d",
+              group_lanes - 1,
+              k,
+              entries[k].offer_cycle,
+              entries[0].offer_cycle
+              ));
         break;
       end
     end
@@ -616,8 +653,11 @@ module tb_bond_rx
     if (markers != group_lanes) begin
       since_marker++;
       if (period_known && !am_period_changed && since_marker == am_period) begin
-        error($sformatf("no marker round %0d rounds after the previous one, AM_PERIOD is %0d",
-                        since_marker, am_period));
+        error($sformatf(
+              "no marker round %0d rounds after the previous one, AM_PERIOD is %0d",
+              since_marker,
+              am_period
+              ));
       end
     end
 
@@ -628,19 +668,31 @@ module tb_bond_rx
         payload = entries[k].payload;
         check_marker_fields(k, entries[k]);
         if (payload[11:10] != lanes_code(group_lanes)) begin
-          error($sformatf("lane %0d: marker lanes code %0d in a group of %0d lanes", k,
-                          payload[11:10], group_lanes));
+          error($sformatf(
+                "lane %0d: marker lanes code %0d in a group of %0d lanes",
+                k,
+                payload[11:10],
+                group_lanes
+                ));
         end
         if (payload[MARKER_COUNT_LSB+:MARKER_COUNT_W] != first[MARKER_COUNT_LSB+:MARKER_COUNT_W] ||
             payload[MARKER_LAST_BIT] != first[MARKER_LAST_BIT]) begin
-          error($sformatf("marker round: lane %0d shows count %0d last %0d, lane 0 count %0d last %0d",
-                          k, payload[MARKER_COUNT_LSB+:MARKER_COUNT_W], payload[MARKER_LAST_BIT],
-                          first[MARKER_COUNT_LSB+:MARKER_COUNT_W], first[MARKER_LAST_BIT]));
+          error($sformatf(
+                "marker round: lane %0d shows count %0d last %0d, lane 0 count %0d last %0d",
+                k,
+                payload[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+                payload[MARKER_LAST_BIT],
+                first[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+                first[MARKER_LAST_BIT]
+                ));
         end
       end
       if (first[MARKER_COUNT_LSB+:MARKER_COUNT_W] != MARKER_COUNT_W'(marker_expect)) begin
-        error($sformatf("marker round count %0d, expected %0d", first[MARKER_COUNT_LSB+:MARKER_COUNT_W],
-                        marker_expect));
+        error($sformatf(
+              "marker round count %0d, expected %0d",
+              first[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+              marker_expect
+              ));
       end
       marker_expect = (int'(first[MARKER_COUNT_LSB+:MARKER_COUNT_W]) + 1) % 65536;
 
@@ -648,8 +700,12 @@ module tb_bond_rx
       if (period_known && !am_period_changed) begin
         if (first[MARKER_LAST_BIT] ? since_marker > am_period - 1 : since_marker != am_period - 1)
             begin
-          error($sformatf("marker round count %0d after %0d rounds, AM_PERIOD is %0d",
-                          first[MARKER_COUNT_LSB+:MARKER_COUNT_W], since_marker, am_period));
+          error($sformatf(
+                "marker round count %0d after %0d rounds, AM_PERIOD is %0d",
+                first[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+                since_marker,
+                am_period
+                ));
         end
       end
       period_known = 1;
@@ -657,7 +713,8 @@ module tb_bond_rx
       since_marker = 0;
       marker_rounds++;
       marker_offers.push_back(entries[0].offer_cycle);
-      marker_history.push_back('{entries[0].offer_cycle, int'(first[MARKER_COUNT_LSB+:MARKER_COUNT_W])});
+      marker_history.push_back('{entries[0].offer_cycle,
+                               int'(first[MARKER_COUNT_LSB+:MARKER_COUNT_W])});
       if (marker_history.size() > MARKER_HISTORY) void'(marker_history.pop_front());
       log_round(ROUND_MARKER, entries, 0);
       return;
@@ -680,8 +737,8 @@ module tb_bond_rx
         expected = prbs_next(history);
         prbs_history[k] = history;
         if (entries[k].raw != expected) begin
-          error($sformatf("lane %0d: PRBS round block %016h, expected %016h", k, entries[k].raw,
-                          expected));
+          error($sformatf(
+                "lane %0d: PRBS round block %016h, expected %016h", k, entries[k].raw, expected));
         end
       end
       prbs_rounds++;
@@ -714,8 +771,7 @@ module tb_bond_rx
   endfunction
 
   function automatic bit is_last_marker(entry_t entry);
-    return !entry.notice && is_marker(entry.sync, entry.payload) &&
-        entry.payload[MARKER_LAST_BIT];
+    return !entry.notice && is_marker(entry.sync, entry.payload) && entry.payload[MARKER_LAST_BIT];
   endfunction
 
   // End the group at the first last marker that a member lane shows
@@ -727,8 +783,8 @@ module tb_bond_rx
     round_log_t record;
     check_handovers(entry.offer_cycle);
     if (period_known && !am_period_changed && since_marker > am_period - 1) begin
-      error($sformatf("last marker round after %0d rounds, AM_PERIOD is %0d", since_marker,
-                      am_period));
+      error($sformatf(
+            "last marker round after %0d rounds, AM_PERIOD is %0d", since_marker, am_period));
     end
     if (frame_open) begin
       error($sformatf("last marker round inside a frame of source %0d", frame.source));
@@ -767,25 +823,37 @@ module tb_bond_rx
     logic [63:0] payload;
     payload = entry.payload;
     if (!is_last_marker(entry)) begin
-      bad_block(lane, entry, $sformatf("where the last marker of count %0d is due",
-                                       leave_count[lane]));
+      bad_block(lane, entry, $sformatf(
+                "where the last marker of count %0d is due", leave_count[lane]));
     end else begin
       check_marker_fields(lane, entry);
       if (payload[11:10] != lanes_code(leave_lanes[lane])) begin
-        error($sformatf("lane %0d: last marker lanes code %0d in a group of %0d lanes", lane,
-                        payload[11:10], leave_lanes[lane]));
+        error($sformatf(
+              "lane %0d: last marker lanes code %0d in a group of %0d lanes",
+              lane,
+              payload[11:10],
+              leave_lanes[lane]
+              ));
       end
       if (payload[MARKER_COUNT_LSB+:MARKER_COUNT_W] != MARKER_COUNT_W'(leave_count[lane])) begin
-        error($sformatf("lane %0d: last marker count %0d, expected %0d", lane,
-                        payload[MARKER_COUNT_LSB+:MARKER_COUNT_W], leave_count[lane]));
+        error($sformatf(
+              "lane %0d: last marker count %0d, expected %0d",
+              lane,
+              payload[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+              leave_count[lane]
+              ));
       end
       if (entry.offer_cycle != leave_offer[lane]) begin
-        error($sformatf("lane %0d: last marker offered in cycle %0d, the first one in %0d", lane,
-                        entry.offer_cycle, leave_offer[lane]));
+        error($sformatf(
+              "lane %0d: last marker offered in cycle %0d, the first one in %0d",
+              lane,
+              entry.offer_cycle,
+              leave_offer[lane]
+              ));
       end
     end
-    leaving[lane] = 0;
-    member[lane] = 0;
+    leaving[lane]  = 0;
+    member[lane]   = 0;
     awaiting[lane] = 1;
   endfunction
 
@@ -805,9 +873,14 @@ module tb_bond_rx
       if (join_lanes[k] != lanes ||
           pending[k][0].payload[MARKER_COUNT_LSB+:MARKER_COUNT_W] !=
           first[MARKER_COUNT_LSB+:MARKER_COUNT_W]) begin
-        error($sformatf("group start: lane %0d shows marker count %0d of %0d lanes, lane 0 count %0d of %0d lanes",
-                        k, pending[k][0].payload[MARKER_COUNT_LSB+:MARKER_COUNT_W],
-                        join_lanes[k], first[MARKER_COUNT_LSB+:MARKER_COUNT_W], lanes));
+        error($sformatf(
+              "group start: lane %0d shows marker count %0d of %0d lanes, lane 0 count %0d of %0d lanes",
+              k,
+              pending[k][0].payload[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+              join_lanes[k],
+              first[MARKER_COUNT_LSB+:MARKER_COUNT_W],
+              lanes
+              ));
       end
     end
     group_on = 1;
@@ -815,8 +888,11 @@ module tb_bond_rx
     period_known = 0;
     since_marker = 0;
     groups++;
-    note($sformatf("bonded group of %0d lanes starts at marker count %0d", group_lanes,
-                   first[MARKER_COUNT_LSB+:MARKER_COUNT_W]));
+    note($sformatf(
+         "bonded group of %0d lanes starts at marker count %0d",
+         group_lanes,
+         first[MARKER_COUNT_LSB+:MARKER_COUNT_W]
+         ));
     return 1;
   endfunction
 
@@ -877,8 +953,10 @@ module tb_bond_rx
       foreach (pending[k][i]) if (!pending[k][i].notice) depth++;
       if (depth > max_align) max_align = depth;
       if (depth > ALIGN_DEPTH) begin
-        error($sformatf("lane %0d holds %0d blocks waiting for its round, more than %0d", k,
-                        depth, ALIGN_DEPTH));
+        error(
+            $sformatf(
+            "lane %0d holds %0d blocks waiting for its round, more than %0d", k, depth, ALIGN_DEPTH
+            ));
         pending[k].delete();
       end
     end
@@ -897,8 +975,8 @@ module tb_bond_rx
       if (ind_open[k]) cut_frames++;
       ind_open[k] = 0;
       ind_prbs[k] = 0;
-      member[k] = 0;
-      leaving[k] = 0;
+      member[k]   = 0;
+      leaving[k]  = 0;
       awaiting[k] = 1;
       recovery[k] = 1;
       pending[k].delete();
@@ -930,7 +1008,7 @@ module tb_bond_rx
     if (delay[lane].size() != 0 && delay[lane][$].arrive_cycle > entry.arrive_cycle) begin
       entry.arrive_cycle = delay[lane][$].arrive_cycle;
     end
-    entry.notice = 1;
+    entry.notice  = 1;
     entry.measure = 0;
     delay[lane].push_back(entry);
   endfunction
@@ -955,8 +1033,9 @@ module tb_bond_rx
       end
       for (int k = 0; k < NUM_LANES; k++) begin
         if (i_lane_valid[k] && have_take[k] && cycle - last_take[k] < BLOCK_CYCLES) begin
-          error($sformatf("lane %0d: block offered %0d cycles after the previous one", k,
-                          cycle - last_take[k]));
+          error($sformatf(
+                "lane %0d: block offered %0d cycles after the previous one", k, cycle - last_take[k]
+                ));
         end
         if (prev_valid[k] && !prev_ready[k]) begin
           if (!(i_lane_valid[k] && i_lane_block[k] == prev_block[k])) begin
@@ -976,7 +1055,7 @@ module tb_bond_rx
           if (delay[k].size() != 0 && delay[k][$].arrive_cycle > entry.arrive_cycle) begin
             entry.arrive_cycle = delay[k][$].arrive_cycle;
           end
-          entry.notice = 0;
+          entry.notice  = 0;
           entry.measure = measure;
           while (notices[k].size() != 0 && notices[k][0] < entry.offer_cycle) begin
             place_notice(k);
@@ -1000,8 +1079,13 @@ module tb_bond_rx
       for (int k = 0; k < NUM_LANES; k++) begin
         while (delay[k].size() != 0 && delay[k][0].arrive_cycle <= cycle) begin
           if (verbose) begin
-            note($sformatf("lane %0d: arrival of a block offered in cycle %0d, %b payload %016h",
-                           k, delay[k][0].offer_cycle, delay[k][0].sync, delay[k][0].payload));
+            note($sformatf(
+                 "lane %0d: arrival of a block offered in cycle %0d, %b payload %016h",
+                 k,
+                 delay[k][0].offer_cycle,
+                 delay[k][0].sync,
+                 delay[k][0].payload
+                 ));
           end
           pending[k].push_back(delay[k].pop_front());
         end
@@ -1036,20 +1120,40 @@ module tb_bond_rx
     for (int k = 0; k < NUM_LANES; k++) begin
       if (!leaving[k]) continue;
       if (delay[k].size() != 0 || (i_lane_valid[k] && !o_lane_ready[k])) begin
-        note($sformatf("lane %0d: last marker of count %0d not yet received at the end, unchecked",
-                       k, leave_count[k]));
+        note($sformatf(
+             "lane %0d: last marker of count %0d not yet received at the end, unchecked",
+             k,
+             leave_count[k]
+             ));
       end else begin
         error($sformatf("lane %0d: last marker of count %0d never shown", k, leave_count[k]));
       end
     end
     release_frames(64'hFFFF_FFFF_FFFF_FFFF);
-    note($sformatf({"%0d restarts, %0d groups, %0d marker rounds (%0d last), %0d handover markers,",
-                    " %0d frame rounds, %0d idle rounds, %0d PRBS rounds, %0d aborts, %0d cut,",
-                    " %0d discarded, %0d dropped outside a frame, %0d reset notices (%0d events cut),",
-                    " deepest alignment queue %0d, %0d errors"},
-                   restarts, groups, marker_rounds, last_marker_rounds, handover_markers,
-                   frame_rounds, idle_rounds, prbs_rounds, aborts, cut_frames, discarded,
-                   dropped_outside, reset_notices, reset_cuts, max_align, errors));
+    note($sformatf(
+         {
+           "%0d restarts, %0d groups, %0d marker rounds (%0d last), %0d handover markers,",
+           " %0d frame rounds, %0d idle rounds, %0d PRBS rounds, %0d aborts, %0d cut,",
+           " %0d discarded, %0d dropped outside a frame, %0d reset notices (%0d events cut),",
+           " deepest alignment queue %0d, %0d errors"
+         },
+         restarts,
+         groups,
+         marker_rounds,
+         last_marker_rounds,
+         handover_markers,
+         frame_rounds,
+         idle_rounds,
+         prbs_rounds,
+         aborts,
+         cut_frames,
+         discarded,
+         dropped_outside,
+         reset_notices,
+         reset_cuts,
+         max_align,
+         errors
+         ));
   endfunction
 
 endmodule
