@@ -128,6 +128,18 @@ apb_reset          Register-file reset alone in mid-traffic, an APB read in
                    the first cycle after it. Registers read their defaults,
                    the core keeps its active LATENCY and WINDOW until the next
                    BCR, events stay exact.
+apb_reset_queue    Four register-file resets with four readback frames
+                   queued. Twice the lane is stalled while it offers the
+                   first frame and event words wait, and it is released
+                   during the reset and after it. Twice the frames wait
+                   behind an event 4 to 20 blocks after the previous frame,
+                   with the lane stalled on a data block or running. The
+                   offered frame must be the first block taken afterwards,
+                   unchanged, and no other queued frame may ever be sent.
+                   After the second kind of reset with the lane stalled, four
+                   READBACK writes are taken and a fifth answers
+                   ``o_pslverr``. Events stay exact after every reset, and the
+                   frames queued later arrive with the default values.
 overlap_stall      Two triggers one crossing apart share three crossings of a
                    WINDOW 4 while the lane is stalled. Both are served and
                    exact after release.
@@ -661,11 +673,13 @@ ports, so a counter in a monitor frame or in an APB read is only bounded from
 above, and the five monitor frames after a clear are not checked, because
 they can hold values from before it.
 
-A core reset loses the block the lane had taken, which can be a service frame,
-and the specification does not say whether a register-file reset empties the
-service queue. The frame at the head of the queue at a core reset and every
-frame queued at a register-file reset may therefore be missing. Every other
-readback frame must arrive in order. When an arriving frame equals both such
+A core reset loses the block the lane had taken, which can be a service frame.
+A register-file reset empties the service queue but keeps a frame that the
+lane had taken, and the model cannot tell which frame that was. The frame at
+the head of the queue at a core reset and every frame queued at a
+register-file reset may therefore be missing, and only apb_reset_queue checks
+the register-file rule exactly. Every other readback frame must arrive in
+order. When an arriving frame equals both such
 a frame and the next frame due, the two cannot be told apart, and the due
 frame may then be missing as well. A READBACK write may be refused while
 monitoring is on and for 192 blocks after it is turned off, because monitor
@@ -1119,7 +1133,7 @@ would need.
        efficiency figure.
    * - Lane sends service frames (register readback and monitoring)
      - smoke, counters_clear, monitor, monitor_queue_full,
-       meet_readback_reset, lane_efficiency_op
+       meet_readback_reset, apb_reset_queue, lane_efficiency_op
      - counters_clear expects one readback frame of every readable register
        with the value read over APB, and with the lane stalled four queued
        frames and the fifth READBACK refused. monitor checks the counter
@@ -1127,7 +1141,8 @@ would need.
        APB reads while quiet and no frame once monitoring is off.
        monitor_queue_full checks that a monitor frame finding the queue full
        is skipped and that the next one names the following counter.
-       meet_readback_reset queues frames during a core reset.
+       meet_readback_reset queues frames during a core reset, and
+       apb_reset_queue during a register-file reset.
      - A monitor frame meets a full queue only in PRBS mode, where the lane
        sends no service frame. Outside it the queue drains at one frame per
        32 blocks while event data waits, and the ports cannot show which
@@ -1284,6 +1299,19 @@ would need.
        must return the default. Registers read their defaults, and events
        stay exact.
      - None.
+   * - Register-file reset empties the service queue, and a frame that the
+       lane has already taken is still sent
+     - apb_reset_queue
+     - Each reset finds four readback frames queued. With the first frame
+       offered on a stalled lane, that block must be the next one taken,
+       unchanged, whether the lane is released during the reset or after
+       it. With the frames waiting behind an event, none may be sent. No
+       other queued frame may ever arrive, and after a reset the queue must
+       take four new frames and refuse a fifth.
+     - The ports show which frame the lane has taken only while it is
+       offered. The test therefore resets only where the block choice
+       allows no second frame, with event words waiting and fewer than 31
+       blocks taken since the previous frame.
    * - No port accepts a transfer while the logic behind it is in reset
      - Every test, meet_readback_reset
      - Assertions require ``o_cg_ready`` and ``o_lane_valid`` low during core

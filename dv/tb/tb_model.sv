@@ -172,7 +172,9 @@ package tb_model_pkg;
       prog_mon_period = 1024;
       clear_counters();
 
-      // The specification does not say whether the queue survives this reset
+      // Keep every queued frame as optional
+      // The reset keeps only a frame that the lane had taken, which the model
+      // cannot see. apb_reset_queue checks the rule at the ports.
       foreach (readbacks[i]) readbacks[i].may_lose = 1;
     endfunction
 

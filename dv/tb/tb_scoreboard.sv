@@ -31,6 +31,7 @@ package tb_scoreboard_pkg;
     bit keep_events;
     tb_lane_event event_log[$];
     service_seen_t monitor_log[$];
+    service_seen_t readback_log[$];
     longint unsigned corrected_events;
     longint unsigned truncated_events;
 
@@ -260,6 +261,7 @@ package tb_scoreboard_pkg;
       if (verbose) info($sformatf("service frame kind %0d of 0x%03h value 0x%08h", kind, addr, value));
       if (kind == SVC_READBACK) begin
         readback_frames++;
+        readback_log.push_back('{addr: addr, value: value, cycle: cycle});
         if (model.readable(32'(addr))) read_back[addr] = 1;
         if (read_back.num() == READABLE_COUNT) begin
           all_read_back++;

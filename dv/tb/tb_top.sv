@@ -2583,6 +2583,7 @@ module tb_top;
 `include "tb_edges.svh"
 `include "tb_release.svh"
 `include "tb_resets.svh"
+`include "tb_service_reset.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -2706,6 +2707,7 @@ module tb_top;
       "core_reset_bcid": test_core_reset_bcid();
       "core_reset_random": test_core_reset_random();
       "core_reset_sweep": test_core_reset_sweep();
+      "apb_reset_queue": test_apb_reset_queue();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
