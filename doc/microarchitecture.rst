@@ -275,12 +275,22 @@ The judging stage steers the records granted in one cycle to distinct groups,
 the group with the most free space first. The arbiter grants no more records
 than there are groups able to take one, so a record waits in its skid buffer
 rather than being lost, and a judged record is dropped and counted in
-``o_nofree_count`` only when every group is out of entries. The steering rule,
-as ``a_steer_most_free`` in ``dv/tb/tb_checks.sv`` checks it, is this. In a
-cycle ``N`` where ``k`` records are pushed into the group streams, they go to
-``k`` distinct groups, and these are ``k`` of the best-ranked able groups,
-ranked in an earlier cycle ``N - R`` and with their streams seen in an earlier
-cycle ``N - F``:
+``o_nofree_count`` only when every group is out of entries.
+
+The arbiter ``tgr_rr_multi`` places every requesting port in order from its
+round-robin pointer and presents the first four as one-hot picks. This order
+does not depend on the grant limit, so the ingress selects the record of each
+grant position before the free counts arrive, and the limit only decides how
+many of the picks are granted. The pointer then moves past the last grant.
+The first granted record in arbiter order goes to the best-ranked able group,
+the second to the next able group, and so on. The rule below does not fix
+which record goes to which of the chosen groups.
+
+The steering rule, as ``a_steer_most_free`` in ``dv/tb/tb_checks.sv`` checks
+it, is this. In a cycle ``N`` where ``k`` records are pushed into the group
+streams, they go to ``k`` distinct groups, and these are ``k`` of the
+best-ranked able groups, ranked in an earlier cycle ``N - R`` and with their
+streams seen in an earlier cycle ``N - F``:
 
 * The free space of a group is its ``i_free_count`` less the records in its
   stream FIFO, both in cycle ``N - R``. The record pushed into the FIFO in

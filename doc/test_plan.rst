@@ -834,9 +834,10 @@ would need.
        skid buffer while its crossing closes must still appear in its events.
        random runs LATENCY down to 16 (S3).
      - Fairness is checked only with all eight ports offering and every group
-       holding entries. prim checks ``tgr_rr_multi`` against a reference and
-       for fairness, and ingress checks that a stalled stream head stays
-       stable.
+       holding entries. prim checks the grants of ``tgr_rr_multi`` against a
+       reference and for fairness, and each of its four picks against the
+       request in that place from the pointer. ingress checks that a stalled
+       stream head stays stable.
    * - Ingress drops and counts late records
      - close_edge, late_rule, core_reset, counters_clear
      - close_edge takes a record in the cycle after the closing strobe in
@@ -859,8 +860,8 @@ would need.
        space and its stream, with the records already steered to it and
        room for one close marker, is not full. steer_most_free runs
        group_empty with the assertion, so that one group holds a few
-       entries while the others hold thousands. On seed 36 it judges 9,957
-       choices, 3,049 of which leave out an able group by its rank and 636
+       entries while the others hold thousands. On seed 36 it judges 9,937
+       choices, 2,972 of which leave out an able group by its rank and 688
        skip a full stream, with no failure.
      - The documents fix neither the cycle of the ranking, nor that of the
        stream state, nor the order of equal groups, so the assertion accepts
