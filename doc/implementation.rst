@@ -1010,13 +1010,13 @@ Synthesis of ``tgr_top``
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                173,838                  ``make synth``
+Cells                                176,969                  ``make synth``
 Macros                               64 fakeram_256x64,       ``make synth``
                                      64 fakeregfile_128x64
-Area, macros included                86,059 um2               ``make synth``
+Area, macros included                86,435 um2               ``make synth``
 Worst setup slack                    +136.9 ps                ``make synth``
 Total negative slack                 0 ps                     ``make synth``
-Worst setup slack after sizing       +450.7 ps                ``make synth``
+Worst setup slack after sizing       +440.9 ps                ``make synth``
 Voted registers                      8, each with 3 copies    ``make synth``
                                      of one flop per bit
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
@@ -1025,8 +1025,8 @@ Smoke test on the netlist            passed on seeds 1 to 3   ``make -C syn
 ===================================  =======================  ==================
 
 The synthesis figures above were measured on the RTL as committed with
-this document, with the link response register and the deeper walk hit
-FIFO, which added 3,983 cells.
+this document. The arbiter that orders the ingress requests before the free
+counts arrive added 3,826 cells to the 173,143 of the RTL before it.
 
 The figures are taken before placement, so nets carry no wire load and no
 buffers other than those synthesis inserted. ``repair_design`` on the unplaced
@@ -1036,8 +1036,12 @@ clock tree exists.
 
 The worst paths start at the operation register of a ``tgr_bucket_group``
 update stage and end at its slot-valid flops, through the directory
-forwarding compare. After sizing, the worst path runs from the record count
-of a group stream of ``tgr_ingress`` to its steer registers. An earlier synthesis failed by 288 ps after sizing on
+forwarding compare. After sizing, the worst path runs from ``i_rst_n`` to
+``o_cg_ready`` of port 4, through the buffers that synthesis placed on the
+reset net ahead of the ready gate of the port. Layout buffers the reset net
+again, so this figure follows the buffer tree rather than the logic.
+
+An earlier synthesis failed by 288 ps after sizing on
 the link write (update stage, write mux, SECDED encoder and a fanout of 33 to
 34 macro pins on every code bit) and by 166 ps on the APB read path from
 ``i_paddr`` to ``o_prdata``. Both were fixed in the RTL: the link write is
@@ -1170,7 +1174,20 @@ from ``i_lnk_double`` through the cut to ``o_sw_valid`` (+28.9 ps), and the
 worst hold path at BC (+4.1 ps) from a write data register to a hit-buffer
 macro. The worst setup path of ``tgr_ingress`` (+12.2 ps at WC) runs from
 ``i_free_count`` to a steer register, the choice of the group with the most
-free entries.
+free entries. That layout predates the reordered arbiter. The arbiter now
+places the requests and the ingress selects the record of each grant
+position before the free counts arrive, so from ``i_free_count`` only the
+able set, the place of each group among the able groups and a four-way
+record select lie ahead of a steer record register. The grant count still
+depends on the free counts and feeds the steer valid registers and the
+arbiter pointer.
+
+Before placement, ``make -C syn unit-ports unit-timing
+PORT_UNITS=tgr_ingress`` gives the worst input path of the unit from
+``i_free_count`` to the arbiter pointer, with +615.4 ps of slack against
+the port budget. On the RTL before the reordered arbiter the same command
+gave -61.4 ps from ``i_free_count`` to a steer record register. The worst
+register to register path went from +487.6 ps to +1,052.4 ps.
 
 Runs before the link response register
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -118,7 +118,10 @@ and keeps the counters through a core reset. `tgr_ingress` now registers
 its late count without a reset, so the count of that record still reaches
 the register file, and `core_reset_sweep` and `core_reset_random` check it.
 The fix goes into release 1.1 of the instance, which also needs
-`tgr_ingress` to close again in layout (see known issues).
+`tgr_ingress` to close again in layout (see known issues). To shorten the
+failing path, the arbiter of `tgr_ingress` now orders the requests before
+the free counts arrive, so that only the position of each group among the
+able groups selects its record late in the cycle.
 
 Every feature of the instance is in the RTL and exercised at the top level,
 and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
@@ -130,7 +133,8 @@ port reports, all of which fit on the reports of release 1.0. Every unit port is
 the unit, and the top-level clock tree must balance these flops within 50 ps
 (see Constraints in [doc/implementation.rst](doc/implementation.rst)). The
 figures below were measured on the RTL of the instance as committed, with
-the fix, except where a row names release 1.0.
+the fix and the reordered arbiter, except where a row names release 1.0 or
+the RTL before the reordered arbiter.
 
 The bonded shared lanes (`tgr_agg` and `tgr_quad`) are not part of a
 release. Their RTL, specification and tests are in the tree and run in CI,
@@ -140,22 +144,22 @@ and the section below says what is still missing.
 
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
-| Records lost at 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | none, on each of three seeds | 0 of 2,401,069, 2,398,597 and 2,398,895 records, no event truncated | `make test` (`hit_loss_12`, `hit_loss_12_seed2`, `hit_loss_12_seed3`) |
-| Records lost at 20 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | under 0.1 %, every loss counted, on each of three seeds | 0 of 3,997,842, 3,999,707 and 4,001,679 records, no event truncated | `make test` (`hit_loss_20`, `hit_loss_20_seed2`, `hit_loss_20_seed3`) |
+| Records lost at 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | none, on each of three seeds | 0 of 2,401,033, 2,398,903 and 2,397,088 records, no event truncated | `make test` (`hit_loss_12`, `hit_loss_12_seed2`, `hit_loss_12_seed3`) |
+| Records lost at 20 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | under 0.1 %, every loss counted, on each of three seeds | 0 of 3,998,404, 3,999,581 and 3,999,251 records, no event truncated | `make test` (`hit_loss_20`, `hit_loss_20_seed2`, `hit_loss_20_seed3`) |
 | Blocks carrying event data while event data waits, one trigger per 20 crossings, LATENCY 100, no service frames | at least 95 %, no trigger skipped | 99.87 % over 5,288 blocks, none skipped | `make test` (`lane_efficiency`) |
-| Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.58 %, 96.56 % and 96.63 % over 85,566, 84,118 and 87,895 blocks, none skipped or lost, at most 22 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
+| Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.58 %, 96.63 % and 96.54 % over 85,567, 87,760 and 84,247 blocks, none skipped or lost, at most 18 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
 | Records taken with all eight ports offering in every cycle, LATENCY 16, 200 crossings | at least 44 per crossing, no port waiting more than 4 cycles | 44.1 per crossing (8,816 records), longest wait 3 cycles, on seeds 34 and 35 | `make test` (`ingress_rate`, `ingress_fair`) |
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
-| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms | `make coverage` |
-| Mutants | every one killed or proved equivalent | 36 of 37 killed (the 7 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants` |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+579.7 ps after gate sizing), 173,143 cells, 128 macros | `make synth` |
+| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms, on the RTL before the reordered ingress arbiter | `make coverage` |
+| Mutants | every one killed or proved equivalent | 36 of 37 killed (the 7 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived, on the RTL before the reordered ingress arbiter | `make mutants` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, on the RTL of release 1.0: `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
-| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, with the fix, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Chains between the units of `tgr_top` | every chain checked and fits | On the reports of release 1.0, 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +86.3 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL with the fix, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL as committed, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
 including the induction invariants at 12. `make formal-deep` reaches the
