@@ -673,17 +673,29 @@ ports, so a counter in a monitor frame or in an APB read is only bounded from
 above, and the five monitor frames after a clear are not checked, because
 they can hold values from before it.
 
-A core reset loses the block the lane had taken, which can be a service frame.
-A register-file reset empties the service queue but keeps a frame that the
-lane had taken, and the model cannot tell which frame that was. The frame at
-the head of the queue at a core reset and every frame queued at a
-register-file reset may therefore be missing, and only apb_reset_queue checks
-the register-file rule exactly. Every other readback frame must arrive in
-order. When an arriving frame equals both such
-a frame and the next frame due, the two cannot be told apart, and the due
-frame may then be missing as well. A READBACK write may be refused while
+A core reset loses the block the lane had taken, which can be a service
+frame, so the frame at the head of the queue at a core reset may be missing.
+A register-file reset empties the service queue, and only the frames that the
+lane had already taken are still sent. The lane takes frames in queue order
+and can hold one of them, which the ports do not show until it is offered. At
+a register-file reset the model therefore keeps the first queued frame as
+possibly missing, together with a head before it that a core reset may have
+lost, and drops every later frame, which must never arrive. Until monitoring
+is turned on again, at most one frame from before the reset may arrive after
+it, whether a readback or a monitor frame. Once a frame from before the reset
+has been passed over or a frame queued after it has arrived, no frame from
+before the reset may follow. apb_reset_queue checks in addition which frame
+the lane held.
+
+Every other readback frame must arrive in order. When an arriving frame
+equals both a possibly missing frame and the next frame due, the two cannot
+be told apart, and the due frame may then be missing as well. A READBACK
+write may be refused while four or more frames queued since the last
+register-file reset have not arrived, because the ports do not show whether
+the lane has already taken one of them. It may also be refused while
 monitoring is on and for 192 blocks after it is turned off, because monitor
-frames can fill the queue.
+frames can fill the queue, but not after a register-file reset until
+monitoring is turned on again.
 
 Running the regression
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -792,6 +804,8 @@ Link read discarded behind a free-list cut             listpath_flist_phantom
 COUNTER_CLEAR while counters increment                 counters_clear
 READBACK refused with four frames queued               counters_clear
 Readback frame of every readable register              counters_clear
+Readback frame dropped at a register-file reset        apb_reset_queue
+Held frame sent after a register-file reset            apb_reset_queue
 Monitor frames cycling through the counters            monitor
 CAL on the strobe where the calibration trigger fires  cal_trigger
 ECR on the strobe where the calibration trigger fires  cal_trigger
@@ -1301,17 +1315,23 @@ would need.
      - None.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
-     - apb_reset_queue
-     - Each reset finds four readback frames queued. With the first frame
-       offered on a stalled lane, that block must be the next one taken,
-       unchanged, whether the lane is released during the reset or after
-       it. With the frames waiting behind an event, none may be sent. No
-       other queued frame may ever arrive, and after a reset the queue must
-       take four new frames and refuse a fifth.
+     - apb_reset_queue, and the model in every test
+     - In every test the model lets at most the first queued frame arrive
+       after a register-file reset (see Loose checks of the mixed test). In
+       apb_reset_queue each reset finds four readback frames queued. With
+       the first frame offered on a stalled lane, that block must be the
+       next one taken, unchanged, whether the lane is released during the
+       reset or after it. With the frames waiting behind an event, none may
+       be sent. No other queued frame may ever arrive, and after a reset the
+       queue must take four new frames and refuse a fifth.
      - The ports show which frame the lane has taken only while it is
-       offered. The test therefore resets only where the block choice
-       allows no second frame, with event words waiting and fewer than 31
-       blocks taken since the previous frame.
+       offered. The specification does not bound how many frames the lane
+       can hold, and the model takes it to be one in normal mode.
+       apb_reset_queue resets only where the block choice allows no second
+       frame, with event words waiting and fewer than 31 blocks taken since
+       the previous frame. mixed draws one register-file reset a seed, and
+       in seeds 1 to 20 of ``make regress SEEDS=20`` only one of them found
+       a frame queued.
    * - No port accepts a transfer while the logic behind it is in reset
      - Every test, meet_readback_reset
      - Assertions require ``o_cg_ready`` and ``o_lane_valid`` low during core
@@ -1494,3 +1514,11 @@ that instance from before the reset, and no later one from before the reset
 may follow. After a core reset of an instance, its queued readback frames
 may be lost, and after a reset of ``tgr_agg`` or the register files the
 frame, abort and marker counters are only checked for range.
+
+Frames that a chip instance has sent can wait in ``tgr_agg``, where the ports
+do not show them. At a register-file reset the model therefore keeps every
+queued frame of a chip instance as possibly missing, but the frames from
+before the reset that arrive must be the first ones of its queue, in order.
+For a standalone instance, whose lane can run in raw mode, the model keeps
+two frames instead of one, because a raw lane can hold a second block in its
+pick stage while the first waits to be taken.

@@ -143,6 +143,9 @@ package tb_quad_pkg;
   function automatic void make_models();
     for (int k = 0; k < BOARDS; k++) begin
       models[k] = new();
+
+      // Frames of a chip instance can wait in tgr_agg, out of sight of the ports
+      models[k].lane_frames = k < INSTANCES ? LANE_FRAMES_UNKNOWN : LANE_FRAMES_RAW;
       boards[k] = new(models[k]);
       boards[k].monitor_allowed = 0;
       drain_boards[k].delete();

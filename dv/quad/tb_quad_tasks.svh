@@ -527,6 +527,13 @@
              lossy_dropped[k],
              boards[k].header_latency_worst
              ));
+        info($sformatf(
+             "board %0d: at register-file resets %0d readback frames dropped, %0d kept as possibly taken, %0d old frames arrived",
+             k,
+             models[k].points.frames_cut_at_reset,
+             models[k].points.frames_kept_at_reset,
+             models[k].points.frames_after_reset
+             ));
       end
     end
     info($sformatf(

@@ -37,8 +37,14 @@ package tb_model_pkg;
     logic [31:0] value;
     bit value_known;
     bit may_lose;
+    bit before_reset;
     longint unsigned clears_at;
   } readback_t;
+
+  // Service frames the lane can hold beyond the queue
+  localparam int LANE_FRAMES_PACED = 1;
+  localparam int LANE_FRAMES_RAW = 2;
+  localparam int LANE_FRAMES_UNKNOWN = -1;
 
   // Tallies since the last counter clear
   typedef struct {
@@ -76,6 +82,9 @@ package tb_model_pkg;
     longint unsigned close_bcr_pairs;
     longint unsigned ecr_next_to_trig;
     longint unsigned readbacks_refused;
+    longint unsigned frames_cut_at_reset;
+    longint unsigned frames_kept_at_reset;
+    longint unsigned frames_after_reset;
     longint unsigned bcr_in_old_schedule;
     longint unsigned most_refs;
   } points_t;
@@ -155,6 +164,16 @@ package tb_model_pkg;
     // Monitor frames may still be queued after monitoring was turned off
     bit monitor_lingering;
 
+    // Frames from before the last register-file reset
+    // lane_frames is set by the testbench to the frames that may have left
+    // the queue unseen at the ports it watches. reset_frames_left counts the
+    // old frames, readback or monitor, that may still arrive, and -1 means
+    // any number.
+    int lane_frames = LANE_FRAMES_PACED;
+    int reset_frames_left = 0;
+    bit monitor_before_reset;
+    longint unsigned apb_reset_cycle;
+
     function new();
       apb_reset();
       core_reset();
@@ -171,11 +190,55 @@ package tb_model_pkg;
       prog_lane_ctrl = 0;
       prog_mon_period = 1024;
       clear_counters();
+      cut_service_queue();
+      monitor_lingering = 0;
+      monitor_before_reset = 1;
+    endfunction
 
-      // Keep every queued frame as optional
-      // The reset keeps only a frame that the lane had taken, which the model
-      // cannot see. apb_reset_queue checks the rule at the ports.
-      foreach (readbacks[i]) readbacks[i].may_lose = 1;
+    // Empty the service queue at a register-file reset
+    // Only frames that the lane had taken are still sent. The lane takes them
+    // in queue order, so the old frames that arrive are a prefix of the queue,
+    // and at most lane_frames of them. A head that a core reset may have lost
+    // does not count. The cut is repeated in every cycle of the reset and
+    // never widens the room left by the first cycle.
+    function void cut_service_queue();
+      readback_t kept[$];
+      int room;
+      if (apb_reset_cycle + 1 == cycle) room = reset_frames_left;
+      else room = lane_frames;
+      apb_reset_cycle   = cycle;
+      reset_frames_left = room;
+
+      // Keep the possibly lost head and the frames the lane may hold
+      foreach (readbacks[i]) begin
+        if (room == 0) break;
+        kept.push_back(readbacks[i]);
+        if (!readbacks[i].before_reset) points.frames_kept_at_reset++;
+        kept[$].before_reset = 1;
+        if (!(i == 0 && readbacks[i].may_lose) && room > 0) room--;
+      end
+      points.frames_cut_at_reset += readbacks.size() - kept.size();
+      readbacks = kept;
+    endfunction
+
+    // Count an old frame that arrived; returns 0 when the lane cannot have held it
+    function bit take_frame_before_reset();
+      if (reset_frames_left == 0) return 0;
+      points.frames_after_reset++;
+      if (reset_frames_left < 0) return 1;
+      reset_frames_left--;
+      if (reset_frames_left == 0) end_frames_before_reset();
+      return 1;
+    endfunction
+
+    // Drop the old frames once none can still arrive
+    function void end_frames_before_reset();
+      readback_t kept[$];
+      if (reset_frames_left > 0) reset_frames_left = 0;
+      foreach (readbacks[i]) begin
+        if (!readbacks[i].before_reset) kept.push_back(readbacks[i]);
+      end
+      readbacks = kept;
     endfunction
 
     // Core reset
@@ -232,7 +295,17 @@ package tb_model_pkg;
       int count;
       count = 0;
       foreach (readbacks[i]) begin
-        if (!readbacks[i].may_lose) count++;
+        if (!readbacks[i].may_lose && !readbacks[i].before_reset) count++;
+      end
+      return count;
+    endfunction
+
+    // Readback frames queued since the last register-file reset
+    function int frames_since_reset();
+      int count;
+      count = 0;
+      foreach (readbacks[i]) begin
+        if (!readbacks[i].before_reset) count++;
       end
       return count;
     endfunction
@@ -586,12 +659,14 @@ package tb_model_pkg;
           ok &= data[31:12] == 0 && readable(data);
 
           // A full queue can only be told apart from the lane side
-          either = ok && (readbacks.size() >= 4 || prog_lane_ctrl[1] || monitor_lingering);
+          either = ok && (frames_since_reset() >= 4 || prog_lane_ctrl[1] || monitor_lingering);
         end
         default: ok = 0;
       endcase
       if (!ok) return seen_error;
-      if (seen_error && addr == REG_READBACK && readbacks.size() >= 4) points.readbacks_refused++;
+      if (seen_error && addr == REG_READBACK && frames_since_reset() >= 4) begin
+        points.readbacks_refused++;
+      end
       if (seen_error) return either;
 
       // Commit the write
@@ -600,13 +675,17 @@ package tb_model_pkg;
         REG_WINDOW: prog_window = data;
         REG_CAL_DELAY: prog_cal_delay = data;
         REG_CAL_TAG: prog_cal_tag = data;
-        REG_LANE_CTRL: prog_lane_ctrl = data;
+        REG_LANE_CTRL: begin
+          prog_lane_ctrl = data;
+          if (data[1]) monitor_before_reset = 0;
+        end
         REG_MON_PERIOD: prog_mon_period = data;
         REG_COUNTER_CLEAR: clear_counters();
         REG_READBACK: begin
           frame.addr = data[15:0];
           frame.value_known = read_value(data[11:0], frame.value, mask) && mask == '1;
           frame.may_lose = 0;
+          frame.before_reset = 0;
           frame.clears_at = clears;
           readbacks.push_back(frame);
           if (verbose) info($sformatf("READBACK of 0x%03h queued, %0d frames expected", frame.addr,

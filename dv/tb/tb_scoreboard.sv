@@ -254,10 +254,15 @@ package tb_scoreboard_pkg;
       return frame.addr == addr && (!frame.value_known || frame.value == value);
     endfunction
 
+    function bit may_be_missing(readback_t frame);
+      return frame.may_lose || frame.before_reset;
+    endfunction
+
     // Service frames
     function void on_service(logic [7:0] kind, logic [15:0] addr, logic [31:0] value);
       readback_t frame;
       int found;
+      bit cut;
       if (verbose) info($sformatf("service frame kind %0d of 0x%03h value 0x%08h", kind, addr, value));
       if (kind == SVC_READBACK) begin
         readback_frames++;
@@ -273,26 +278,32 @@ package tb_scoreboard_pkg;
         end
 
         // Pass over frames that a reset may have lost
-        // Such frames always lead the queue. When the frame could be either a
-        // frame from before the reset or the first one due, the due one is made
+        // Such frames always lead the queue. Once an old frame that no core
+        // reset can have lost is passed over, the lane never took it, so no
+        // later old frame can arrive either. When the frame could be either a
+        // frame that may be missing or the first one due, the due one is made
         // optional too, so that either order of events passes.
         found = -1;
+        cut   = 0;
         foreach (model.readbacks[i]) begin
+          if (model.readbacks[i].before_reset && cut) continue;
           if (same_frame(model.readbacks[i], addr, value)) begin
             found = i;
             break;
           end
-          if (!model.readbacks[i].may_lose) break;
+          if (!may_be_missing(model.readbacks[i])) break;
+          if (model.readbacks[i].before_reset && !model.readbacks[i].may_lose) cut = 1;
         end
         if (found < 0) begin
-          while (model.readbacks.size() > 1 && model.readbacks[0].may_lose) begin
+          while (model.readbacks.size() > 1) begin
+            if (!may_be_missing(model.readbacks[0])) break;
             void'(model.readbacks.pop_front());
           end
         end else begin
           repeat (found) void'(model.readbacks.pop_front());
-          if (model.readbacks[0].may_lose) begin
+          if (may_be_missing(model.readbacks[0])) begin
             for (int i = 1; i < model.readbacks.size(); i++) begin
-              if (!model.readbacks[i].may_lose) begin
+              if (!may_be_missing(model.readbacks[i])) begin
                 if (same_frame(model.readbacks[i], addr, value)) model.readbacks[i].may_lose = 1;
                 break;
               end
@@ -300,6 +311,16 @@ package tb_scoreboard_pkg;
           end
         end
         frame = model.readbacks.pop_front();
+
+        // Count an old frame against the lane, and end the old ones at a new frame
+        if (found >= 0 && frame.before_reset) begin
+          check(model.take_frame_before_reset(), $sformatf(
+                "readback frame of 0x%03h from before the register-file reset, more than the lane can hold",
+                addr
+                ));
+        end else if (found >= 0) begin
+          model.end_frames_before_reset();
+        end
         check(frame.addr == addr, $sformatf(
               "readback frame address 0x%03h, expected 0x%03h", addr, frame.addr));
         if (frame.value_known) begin
@@ -312,6 +333,10 @@ package tb_scoreboard_pkg;
         monitor_frames++;
         monitor_log.push_back('{addr: addr, value: value, cycle: cycle});
         check(monitor_allowed, "monitor frame while monitoring is off");
+        if (model.monitor_before_reset) begin
+          check(model.take_frame_before_reset(),
+                "monitor frame from before the register-file reset, more than the lane can hold");
+        end
         check(addr >= REG_LOST_HITS && addr <= REG_SCRUBBED && addr[1:0] == 0, $sformatf(
               "monitor frame of address 0x%03h", addr));
 

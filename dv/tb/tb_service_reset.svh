@@ -127,15 +127,17 @@
     presetn = 1;
   endtask
 
-  // Keep in the model only the frame that the lane had taken
+  // Keep in the model only the frame that the lane had taken, and require it
   function automatic void keep_taken_frame(bit keep, logic [11:0] addr);
     readback_t kept[$];
     foreach (scoreboard_h.model.readbacks[i]) begin
       if (keep && scoreboard_h.model.readbacks[i].addr == 16'(addr)) begin
         kept.push_back(scoreboard_h.model.readbacks[i]);
         kept[$].may_lose = 0;
+        kept[$].before_reset = 0;
       end
     end
+    scoreboard_h.model.end_frames_before_reset();
     scoreboard_h.model.readbacks = kept;
   endfunction
 

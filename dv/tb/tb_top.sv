@@ -600,6 +600,12 @@ module tb_top;
          free_list_errors
          ));
     info($sformatf(
+         "cover: at register-file resets %0d readback frames dropped, %0d kept as possibly taken, %0d old frames arrived",
+         model_h.points.frames_cut_at_reset,
+         model_h.points.frames_kept_at_reset,
+         model_h.points.frames_after_reset
+         ));
+    info($sformatf(
          "cover: groups out of entries %0d, repairs on BCR %0d, PRBS exits %0d, first blocks after reset %0d",
          groups_out_of_entries,
          repairs_on_bcr,
