@@ -127,11 +127,14 @@ core_reset_random  150 core resets in mid-traffic at LATENCY 24 to 60, both
 apb_reset          Register-file reset alone in mid-traffic, an APB read in
                    the first cycle after it. Registers read their defaults,
                    the core keeps its active LATENCY and WINDOW until the next
-                   BCR, events stay exact.
-apb_reset_queue    Four register-file resets with four readback frames
-                   queued. Twice the lane is stalled while it offers the
-                   first frame and event words wait, and it is released
-                   during the reset and after it. Twice the frames wait
+                   BCR, events stay exact. Four READBACK writes come just
+                   before the reset, and of the frames still queued at the
+                   reset only the first may arrive.
+apb_reset_queue    Six register-file resets with four readback frames
+                   queued. Four times the lane is stalled while it offers
+                   the first frame, twice with event words waiting and twice
+                   with none, and it is released during the reset and after
+                   it. Twice the frames wait
                    behind an event 4 to 20 blocks after the previous frame,
                    with the lane stalled on a data block or running. The
                    offered frame must be the first block taken afterwards,
@@ -804,7 +807,8 @@ Link read discarded behind a free-list cut             listpath_flist_phantom
 COUNTER_CLEAR while counters increment                 counters_clear
 READBACK refused with four frames queued               counters_clear
 Readback frame of every readable register              counters_clear
-Readback frame dropped at a register-file reset        apb_reset_queue
+Readback frame dropped at a register-file reset        apb_reset_queue,
+                                                       apb_reset
 Held frame sent after a register-file reset            apb_reset_queue
 Monitor frames cycling through the counters            monitor
 CAL on the strobe where the calibration trigger fires  cal_trigger
@@ -1315,7 +1319,7 @@ would need.
      - None.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
-     - apb_reset_queue, and the model in every test
+     - apb_reset_queue, apb_reset, and the model in every test
      - In every test the model lets at most the first queued frame arrive
        after a register-file reset (see Loose checks of the mixed test). In
        apb_reset_queue each reset finds four readback frames queued. With
@@ -1326,12 +1330,11 @@ would need.
        queue must take four new frames and refuse a fifth.
      - The ports show which frame the lane has taken only while it is
        offered. The specification does not bound how many frames the lane
-       can hold, and the model takes it to be one in normal mode.
-       apb_reset_queue resets only where the block choice allows no second
-       frame, with event words waiting and fewer than 31 blocks taken since
-       the previous frame. mixed draws one register-file reset a seed, and
-       in seeds 1 to 20 of ``make regress SEEDS=20`` only one of them found
-       a frame queued.
+       can hold, and the model and apb_reset_queue take it to be one in
+       normal mode, also where no event word waits and the block choice
+       would pick the next frame at once. mixed draws one register-file
+       reset a seed, and in seeds 1 to 20 of ``make regress SEEDS=20`` only
+       one of them found a frame queued.
    * - No port accepts a transfer while the logic behind it is in reset
      - Every test, meet_readback_reset
      - Assertions require ``o_cg_ready`` and ``o_lane_valid`` low during core

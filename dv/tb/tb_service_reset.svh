@@ -158,7 +158,7 @@
   endtask
 
   // Reset with a readback frame held on a stalled lane and three more queued
-  task automatic reset_with_frame_held(bit release_in_reset, int serial);
+  task automatic reset_with_frame_held(bit release_in_reset, int serial, bit with_event = 1);
     /* verilator no_inline_task */
     bit found;
     logic [63:0] payload;
@@ -166,6 +166,7 @@
     longint unsigned frames_before;
     string what;
     what = release_in_reset ? "lane released during the reset" : "lane released after the reset";
+    if (!with_event) what = {what, ", no event waiting"};
     info($sformatf("register-file reset with a readback frame held on the stalled lane, %s", what));
     u_matrix.enable = 1;
     apb_write(REG_CAL_DELAY, 333 + serial);
@@ -180,13 +181,15 @@
     queue_frame(REG_CAL_TAG, 0, "second frame");
     queue_frame(REG_MON_PERIOD, 0, "third frame");
     queue_frame(REG_LANE_CTRL, 0, "fourth frame");
-    u_fast_cmd.send(FC_TRIG, TAG_W'(serial));
+    if (with_event) begin
+      u_fast_cmd.send(FC_TRIG, TAG_W'(serial));
 
-    // Wait until the event's words wait for the lane
-    for (int waited = 0; waited < 4000 && !scoreboard_h.model.data_waiting(); waited++) begin
-      @(negedge clk);
+      // Wait until the event's words wait for the lane
+      for (int waited = 0; waited < 4000 && !scoreboard_h.model.data_waiting(); waited++) begin
+        @(negedge clk);
+      end
+      check(scoreboard_h.model.data_waiting(), "no event data waiting behind the stalled lane");
     end
-    check(scoreboard_h.model.data_waiting(), "no event data waiting behind the stalled lane");
     repeat (60) @(negedge clk);
 
     // Step until the first frame is held
@@ -360,10 +363,14 @@
     run_crossings(40);
     first = scoreboard_h.readback_log.size();
 
-    // A frame held on the stalled lane
+    // A frame held on the stalled lane, with and without event words behind it
     reset_with_frame_held(1, 0);
     run_crossings(20);
     reset_with_frame_held(0, 1);
+    run_crossings(20);
+    reset_with_frame_held(1, 2, 0);
+    run_crossings(20);
+    reset_with_frame_held(0, 3, 0);
     run_crossings(20);
 
     // Frames waiting behind a data frame

@@ -785,8 +785,15 @@ module tb_top;
     u_fast_cmd.random_triggers = 1;
     run_crossings(300);
 
+    // Queue readback frames just ahead of the reset
+    apb_write(REG_READBACK, REG_CAL_TAG);
+    apb_write(REG_READBACK, REG_MON_PERIOD);
+    apb_write(REG_READBACK, REG_LATENCY);
+    apb_write(REG_READBACK, REG_ID);
+
     // Reset the register file alone
-    info("register-file reset in mid-traffic");
+    info($sformatf("register-file reset in mid-traffic with %0d readback frames due",
+                   scoreboard_h.model.readbacks_due()));
     counter_slack = scoreboard_h.model.pending.size() + 2;
     @(negedge clk);
     presetn = 0;
