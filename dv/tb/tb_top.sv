@@ -600,6 +600,12 @@ module tb_top;
          free_list_errors
          ));
     info($sformatf(
+         "cover: at register-file resets %0d readback frames dropped, %0d kept as possibly taken, %0d old frames arrived",
+         model_h.points.frames_cut_at_reset,
+         model_h.points.frames_kept_at_reset,
+         model_h.points.frames_after_reset
+         ));
+    info($sformatf(
          "cover: groups out of entries %0d, repairs on BCR %0d, PRBS exits %0d, first blocks after reset %0d",
          groups_out_of_entries,
          repairs_on_bcr,
@@ -779,8 +785,15 @@ module tb_top;
     u_fast_cmd.random_triggers = 1;
     run_crossings(300);
 
+    // Queue readback frames just ahead of the reset
+    apb_write(REG_READBACK, REG_CAL_TAG);
+    apb_write(REG_READBACK, REG_MON_PERIOD);
+    apb_write(REG_READBACK, REG_LATENCY);
+    apb_write(REG_READBACK, REG_ID);
+
     // Reset the register file alone
-    info("register-file reset in mid-traffic");
+    info($sformatf("register-file reset in mid-traffic with %0d readback frames due",
+                   scoreboard_h.model.readbacks_due()));
     counter_slack = scoreboard_h.model.pending.size() + 2;
     @(negedge clk);
     presetn = 0;
