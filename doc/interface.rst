@@ -588,7 +588,8 @@ Port                   Dir    Width   Meaning
 =====================  =====  ======  =======================================
 i_clk                  in     1       clock
 i_rst_n                in     4       core reset of each instance, also
-                                      clearing the source FIFO of that
+                                      clearing the source FIFO and the raw
+                                      blocks of the input stage of that
                                       instance in ``tgr_agg``
 i_agg_rst_n            in     1       core reset of ``tgr_agg``
 i_presetn              in     1       reset of all five register files
@@ -608,7 +609,8 @@ i_lane_ready           in     4       serializer takes the block
 
 Every port of an instance behaves as specified above for ``tgr_top``. The
 raw request of every instance is the one output ``o_raw_req`` of
-``tgr_agg``, and ``tgr_agg`` sees the four levels ``o_lane_raw``.
+``tgr_agg``, and ``tgr_agg`` sees the four levels ``o_lane_raw`` through
+its input stages (see Input stage).
 
 Address map
 ~~~~~~~~~~~
@@ -673,14 +675,17 @@ every mode change without resynchronizing.
 Independent mode
 ----------------
 
-Lane ``k`` carries the blocks of instance ``k`` unchanged through one
-register stage, scrambled and paced by the instance, and all four lanes are
-on. The stage takes a block only when the lane may offer it within the block
-timing, so the instance can see its ready low for a few cycles more than
-with a released instance. A block taken from the instance in cycle ``t`` is
-offered on the lane from cycle ``t + 1``, and a block that the stage holds
-at a core reset of the instance is still sent unchanged.
-``STATUS.BONDED`` is clear.
+Lane ``k`` carries the blocks of instance ``k`` unchanged, scrambled and
+paced by the instance, and all four lanes are on. A block passes two
+register stages: the input stage of ``tgr_agg``, which holds two blocks and
+drives the ready of the instance from a register, and the lane output
+register. The lane register takes a block only when the lane may offer it
+within the block timing, so the instance can see its ready low for a few
+cycles more than with a released instance. A block taken from the instance
+in cycle ``t`` is offered on the lane from cycle ``t + 2`` when the lane
+register is free. At a core reset of the instance the scrambled blocks that
+the two stages hold are still sent unchanged, and the raw blocks in the
+input stage are lost. ``STATUS.BONDED`` is clear.
 
 Two exceptions apply after bonded mode or a core reset of ``tgr_agg``. A raw
 block bound for an independent lane is scrambled by the lane scrambler (this
@@ -768,11 +773,38 @@ idle round after it, so at least one such round separates two PRBS runs.
 Sources and frames
 ------------------
 
+Input stage
+~~~~~~~~~~~
+
+Every block of instance ``k`` enters ``tgr_agg`` through input stage ``k``.
+The stage holds two blocks, each marked with the level ``o_lane_raw`` of the
+cycle in which it was taken. Its ready is high while an entry is free, so it
+takes a block in every cycle in which its oldest block leaves.
+
+``tgr_agg`` sees the level of instance ``k`` through the stage, in step with
+the blocks. The staged level is the mark of the oldest block in the stage,
+or the level ``o_lane_raw`` of the cycle before when the stage is empty. A
+level therefore shows raw only after every scrambled block taken before the
+change has left the stage, and it shows scrambled only after every raw block
+taken before has left. Wherever this chapter speaks of the level of an
+instance (routing, mode changes, the recovery and ``STATUS.RAW``), it means
+the staged level.
+
+At the end of the first cycle of a core reset of instance ``k`` the raw
+blocks in input stage ``k`` are dropped, and its scrambled blocks are kept.
+They leave the stage by the usual routing, during the reset or after it. In
+that first cycle the oldest block may still leave when it is raw, but only
+toward its independent lane, which happens only in the recovery toward
+independent mode. A core reset of ``tgr_agg`` empties the four stages, and
+each staged level then shows scrambled until the stage has registered a raw
+level, which is in the first cycle after the reset at the earliest.
+
 Routing
 ~~~~~~~
 
-``tgr_agg`` routes each block of instance ``k`` by the level ``o_lane_raw``
-of that instance in the cycle of the transfer, never by the MODE register.
+``tgr_agg`` routes each block of instance ``k`` by its mark, the level of
+that instance in the cycle the block was taken, and by the phase in the
+cycle it leaves the input stage, never by the MODE register.
 
 =============================  ==========================================
 Block and phase                Route
@@ -827,8 +859,9 @@ A core reset of instance ``k`` clears source FIFO ``k``. When a frame of
 that source has started on the lanes, an abort with reason 2 closes it,
 ahead of any later frame of the source. A frame that had not started is
 removed without a trace. The other sources are not affected. While the
-instance is in core reset its level equals its request, so it never holds
-up a mode change.
+instance is in core reset its level ``o_lane_raw`` equals its request, and
+its staged level follows once the kept scrambled blocks have left the input
+stage, so it never holds up a mode change.
 
 Mode changes
 ------------
@@ -883,9 +916,9 @@ Core reset of tgr_agg
 ---------------------
 
 While ``i_agg_rst_n`` is low, no source transfer is accepted, no lane
-offers a block and the raw request is set. Blocks inside ``tgr_agg`` are
-lost, and the marker count restarts at 0. The register files are kept.
-After the reset:
+offers a block and the raw request is set. Blocks inside ``tgr_agg``, those
+of the input stages included, are lost, and the marker count restarts at 0.
+The register files are kept. After the reset:
 
 1. Every lane sends one idle round, scrambled from the all-ones state. The
    mode in force is independent with all four lanes on, and a recovery step
@@ -952,9 +985,9 @@ Address  Name              Type  Reset        Meaning
 STATUS shows the mode in force: BONDED, LANES (the lanes code of ``N``, 0 in
 independent mode), PRBS, and LANE_ON with one bit per lane that is on
 (``4'b1111`` in independent mode). CHANGE is set while a step or the
-recovery runs. RAW shows the four levels ``o_lane_raw``. After a core reset
-of ``tgr_agg`` STATUS reads BONDED clear, LANE_ON ``4'b1111`` and CHANGE
-set.
+recovery runs. RAW shows the four staged levels (see Input stage). After a
+core reset of ``tgr_agg`` STATUS reads BONDED clear, LANE_ON ``4'b1111``
+and CHANGE set.
 
 MODE, AM_PERIOD and START_LEVEL are each held in three copies that are
 voted and rewritten from the vote every cycle. A repaired copy is counted in
@@ -999,11 +1032,13 @@ Core reset of an instance
 
 The receiver is told of every core reset of an instance, as it is of those of
 ``tgr_agg``. On lane ``k`` the notice of a core reset of instance ``k`` falls
-after every block that the lane offered up to and including the first cycle
-of the reset, and before every block that the lane offers first in a later
-cycle. A block of the instance that the lane still holds at the reset was
-handed over before it and decodes normally, so an event whose trailer is
-among those blocks is complete.
+after every block of instance ``k`` that ``tgr_agg`` took before the reset
+and sends on lane ``k``, and after every block that the lane offered up to
+and including the first cycle of the reset. It falls before every other
+block that the lane offers. The blocks of the instance that the input stage
+or the lane register still holds at the reset were handed over before it
+and decode normally, so an event whose trailer is among those blocks is
+complete.
 
 On an independent lane the notice discards an open event of the instance and
 ends a PRBS run. The lane then awaits resynchronization, unless it has shown
@@ -1119,8 +1154,9 @@ Protocol error from a source               block dropped, PROTO_ERRORS; an
 Core reset of an instance in mid-frame     its FIFO cleared; a frame of it
                                            already started on the lanes is
                                            closed with an abort (reason 2);
-                                           an event on its independent lane
-                                           is cut (see Receiver); other
+                                           raw blocks in its input stage are
+                                           lost; an event on its independent
+                                           lane is cut (see Receiver); other
                                            sources unaffected
 Core reset of ``tgr_agg`` alone            see Core reset of tgr_agg
 An instance held in core reset during      its level equals the request, so
