@@ -1,6 +1,7 @@
 rtl/tgr_agg_pkg.sv
 rtl/prim/tgr_tmr_copy.sv
 rtl/prim/tgr_tmr_reg.sv
+rtl/tgr_agg_in.sv
 rtl/tgr_agg_src.sv
 rtl/tgr_agg_merge.sv
 rtl/tgr_agg_lane.sv

@@ -33,11 +33,17 @@ module tgr_agg
     input  logic [NUM_LANES-1:0] i_lane_ready
 );
 
-  // Source handshakes seen by the units
+  // Handshakes seen by the units
   logic         [NUM_SOURCES-1:0] src_valid;
   logic         [NUM_SOURCES-1:0] src_ready;
   logic         [  NUM_LANES-1:0] lane_valid;
   logic         [  NUM_LANES-1:0] lane_ready;
+
+  // Staged blocks and levels
+  logic         [NUM_SOURCES-1:0] stage_valid;
+  block_t                         stage_block  [NUM_SOURCES];
+  logic         [NUM_SOURCES-1:0] stage_ready;
+  logic         [NUM_SOURCES-1:0] stage_raw;
 
   // FIFO heads
   logic         [NUM_SOURCES-1:0] head_valid;
@@ -84,6 +90,23 @@ module tgr_agg
   assign o_lane_valid = lane_valid & {NUM_LANES{i_rst_n}};
   assign o_raw_req    = raw_req || !i_rst_n;
 
+  // Register the blocks and levels of each source
+  for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_in
+    tgr_agg_in u_in (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_src_rst_n(i_src_rst_n[source]),
+        .i_valid    (src_valid[source]),
+        .i_block    (i_src_block[source]),
+        .o_ready    (src_ready[source]),
+        .i_raw      (i_src_raw[source]),
+        .o_valid    (stage_valid[source]),
+        .o_block    (stage_block[source]),
+        .i_ready    (stage_ready[source]),
+        .o_raw      (stage_raw[source])
+    );
+  end
+
   // Queue the blocks of each source
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_src
     tgr_agg_src #(
@@ -92,10 +115,10 @@ module tgr_agg
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_src_rst_n  (i_src_rst_n[source]),
-        .i_valid      (src_valid[source]),
-        .i_block      (i_src_block[source]),
-        .o_ready      (src_ready[source]),
-        .i_raw        (i_src_raw[source]),
+        .i_valid      (stage_valid[source]),
+        .i_block      (stage_block[source]),
+        .o_ready      (stage_ready[source]),
+        .i_raw        (stage_raw[source]),
         .i_raw_to_fifo(raw_to_fifo),
         .i_scr_route  (scr_route),
         .i_start_level(config_value.start_level),
@@ -153,7 +176,7 @@ module tgr_agg
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_mode       (config_value.mode),
-      .i_src_raw    (i_src_raw),
+      .i_src_raw    (stage_raw),
       .i_fifo_empty (fifo_empty),
       .i_merge_busy (merge_busy),
       .i_bond_state (bond_state),
@@ -232,64 +255,97 @@ module tgr_agg
     else $error("tgr_agg: lane %0d block changed while stalled", lane);
   end
 
-  // Source routing
+  // Source routing at the input stage outputs
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_src_check
+    logic port_take;
     logic take;
     logic to_lane;
     logic to_fifo;
     logic lane_take_r;
     logic scr_take_r;
     logic [BLOCK_W-1:0] block_r;
+    logic early_r;
+    logic early_lane_r;
+    logic early_scr_r;
+    logic [BLOCK_W-1:0] port_block_r;
+    logic [BLOCK_W-1:0] early_block_r;
 
-    assign take    = i_src_valid[source] && o_src_ready[source];
-    assign to_fifo = i_src_raw[source] && raw_to_fifo;
-    assign to_lane = i_src_raw[source] ? !raw_to_fifo : (scr_route == SCR_LANE);
+    assign port_take = i_src_valid[source] && o_src_ready[source];
+    assign take      = stage_valid[source] && stage_ready[source];
+    assign to_fifo   = stage_raw[source] && raw_to_fifo;
+    assign to_lane   = stage_raw[source] ? !raw_to_fifo : (scr_route == SCR_LANE);
 
     always_ff @(posedge i_clk) begin
       lane_take_r <= i_rst_n && take && to_lane;
-      scr_take_r  <= i_rst_n && take && to_lane && !i_src_raw[source];
-      block_r     <= i_src_block[source];
+      scr_take_r  <= i_rst_n && take && to_lane && !stage_raw[source];
+      block_r     <= stage_block[source];
+    end
+
+    // Follow a block taken into an empty stage to its lane register
+    always_ff @(posedge i_clk) begin
+      early_r       <= i_rst_n && i_src_rst_n[source] && port_take && !stage_valid[source];
+      early_lane_r  <= i_rst_n && early_r && take && to_lane;
+      early_scr_r   <= i_rst_n && early_r && take && to_lane && !stage_raw[source];
+      port_block_r  <= i_src_block[source];
+      early_block_r <= port_block_r;
     end
 
     // Scrambled blocks wait while the lanes are bonded
     a_scr_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     !i_src_raw[source] && scr_route == SCR_HOLD |-> !o_src_ready[source])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     stage_valid[source] && !stage_raw[source] && scr_route == SCR_HOLD |->
+                     !stage_ready[source])
     else $error("tgr_agg: scrambled block of source %0d taken while held", source);
 
     // Blocks bound for a lane go into its output register in the cycle they
-    // are taken, unchanged and with the raw mark of their level
+    // leave the input stage, unchanged and with the raw mark of their level
     a_lane_block :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      take && to_lane |-> ind_valid[source] && ind_ready[source] &&
-                     ind[source].block == i_src_block[source])
+                     ind[source].block == stage_block[source])
     else $error("tgr_agg: block of source %0d changed on its way to the lane", source);
 
     a_lane_mark :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     ind_valid[source] |-> ind[source].raw == i_src_raw[source])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ind_valid[source] |-> ind[source].raw == stage_raw[source])
     else $error("tgr_agg: block of source %0d sent to its lane with the wrong raw mark", source);
 
     a_lane_own_take :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      ind_valid[source] && ind_ready[source] |-> take && to_lane)
     else $error("tgr_agg: lane took a block that source %0d did not hand over", source);
 
-    // One register stage from the instance to its lane
-    a_lane_next_cycle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     lane_take_r |-> o_lane_valid[source])
-    else $error("tgr_agg: block of source %0d not offered in the cycle after its transfer", source);
+    // One register stage from the input stage to the lane
+    a_lane_stage :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_take_r |-> o_lane_valid[source])
+    else
+      $error(
+          "tgr_agg: block of source %0d not offered in the cycle after it left its stage", source
+      );
 
     a_lane_unchanged :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      scr_take_r |-> o_lane_block[source] == block_r)
     else $error("tgr_agg: scrambled block of source %0d changed on its lane", source);
 
+    // A block taken into an empty stage is offered in the second cycle after
+    // its transfer when the lane register is free
+    a_lane_next_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) early_lane_r |-> o_lane_valid[source])
+    else
+      $error(
+          "tgr_agg: block of source %0d not offered in the second cycle after its transfer", source
+      );
+
+    a_lane_early_block :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     early_scr_r |-> o_lane_block[source] == early_block_r)
+    else
+      $error("tgr_agg: scrambled block of source %0d not the one taken two cycles before", source);
+
     // Blocks bound for a FIFO never enter the independent path
     a_fifo_not_lane :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_src_rst_n[source])
-                     take && to_fifo |-> !ind_valid[source])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take && to_fifo |-> !ind_valid[source])
     else $error("tgr_agg: FIFO-bound block of source %0d on the independent path", source);
   end
 `endif

@@ -116,13 +116,15 @@ module tgr_agg_src
 
   // Route the block
   // A block bound for the lane is passed on without a register here, so the
-  // lane output register is its only stage and the lane ready decides.
+  // lane ready decides. The resets stay out of the lane path, which starts
+  // at the input stage registers and ends in the lane register. A scrambled
+  // block therefore still leaves for its lane in an instance reset.
   assign to_fifo = i_raw && i_raw_to_fifo;
   assign to_ind  = i_raw ? !i_raw_to_fifo : (i_scr_route == SCR_LANE);
 
   always_comb begin
     if (i_raw) begin
-      route_ready = i_raw_to_fifo ? !full_r : i_ind_ready;
+      route_ready = i_raw_to_fifo ? (i_src_rst_n && !full_r) : i_ind_ready;
     end else begin
       unique case (i_scr_route)
         SCR_LANE: route_ready = i_ind_ready;
@@ -132,7 +134,7 @@ module tgr_agg_src
     end
   end
 
-  assign o_ready = i_rst_n && i_src_rst_n && route_ready;
+  assign o_ready = i_rst_n && route_ready;
   assign take    = i_valid && o_ready;
 
   // Decode the block type
@@ -308,7 +310,7 @@ module tgr_agg_src
   assign o_head.block    = head_r.block;
   assign o_frame_ready   = frame_ready_r;
   assign o_empty         = empty_r;
-  assign o_ind_valid     = i_valid && i_rst_n && i_src_rst_n && to_ind;
+  assign o_ind_valid     = i_valid && to_ind;
   assign o_ind.raw       = i_raw;
   assign o_ind.block     = i_block;
   assign o_proto_error   = proto_error;
@@ -448,7 +450,7 @@ module tgr_agg_src
   else $error("tgr_agg_src: block other than the reset abort shown in a source reset");
 
   a_reset_ready :
-  assert property (@(posedge i_clk) !(i_rst_n && i_src_rst_n) |-> !o_ready)
+  assert property (@(posedge i_clk) !i_rst_n || (!i_src_rst_n && to_fifo) |-> !o_ready)
   else $error("tgr_agg_src: ready during a reset");
 
   a_route_legal :

@@ -1,5 +1,6 @@
 -f rtl/tgr_top.f
 rtl/tgr_agg_pkg.sv
+rtl/tgr_agg_in.sv
 rtl/tgr_agg_src.sv
 rtl/tgr_agg_merge.sv
 rtl/tgr_agg_lane.sv

@@ -8,12 +8,12 @@ NUM_CORES ?= 4
 
 UNITS := tgr_ingress tgr_alloc tgr_bucket tgr_expire tgr_trig \
          tgr_walk tgr_evb tgr_enc tgr_lane tgr_csr \
-         tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode tgr_agg_csr
+         tgr_agg_in tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode tgr_agg_csr
 # Units of tgr_quad outside tgr_top
 # These read config_agg.mk, which takes config.mk and replaces the file
 # list. config.mk stays as it is, because it is one of the sources in the
 # fingerprint of every routed unit.
-AGG_UNITS := tgr_agg tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode tgr_agg_csr
+AGG_UNITS := tgr_agg tgr_agg_in tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode tgr_agg_csr
 # Units built at the reduced size
 # Every unit of tgr_top synthesizes to fewer than 40,000 cells at full
 # size. tgr_agg, at about 63,000 cells, is laid out unit by unit instead,
