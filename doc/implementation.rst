@@ -1317,13 +1317,15 @@ Aggregator
 part of ``tgr_top``, but the flow takes it against the same clock, reference
 flop and 30 % port budgets as the units of ``tgr_top``. At about 63,000
 cells it is above the 40,000 cells under which every unit of ``tgr_top``
-synthesizes, so it is laid out unit by unit. Its five units are the last
+synthesizes, so it is laid out unit by unit. Its six units are the last
 entries of ``UNITS`` in ``syn/Makefile``, and ``make pnr`` takes them after
 the ten units of ``tgr_top``:
 
 =================  ===========================================================
 Unit               Contains
 =================  ===========================================================
+``tgr_agg_in``     the two-block input stage of one source, with the staged
+                   level
 ``tgr_agg_src``    the block FIFO, frame check and pass-through to the lane of
                    one source
 ``tgr_agg_merge``  the frame merge of the four sources
@@ -1335,7 +1337,8 @@ Unit               Contains
 
 Only one ``tgr_agg_src`` is laid out, and its report stands for all four.
 The four instances in ``tgr_agg`` differ only in ``SOURCE``, the source
-number that they write into headers, service blocks and aborts.
+number that they write into headers, service blocks and aborts. The four
+``tgr_agg_in`` are identical, and one report also stands for all of them.
 ``tgr_agg`` as a whole is still a design of ``make -C syn unit-ports``,
 ``unit-timing`` and ``unit-synth`` (with ``PORT_UNITS=tgr_agg`` or
 ``UNITS=tgr_agg``), but it is not laid out.

@@ -601,13 +601,13 @@ reset of ``tgr_agg`` (``i_rst_n``), except ``tgr_agg_csr``, which is reset by
 
 .. code-block:: text
 
-    instance k --block, raw level--> tgr_agg_src k --frames--> tgr_agg_merge
-         ^                              | independent path          | merged stream
-         |  raw request                 v                           v
-    tgr_agg_mode --lane commands--> tgr_agg_bond <------------------+
-         ^   route                      | 4 lanes, scramblers, markers
-         |                              v
-    tgr_agg_csr (APB, MODE, counters)   serializers
+    instance k --block, raw level--> tgr_agg_in k --> tgr_agg_src k --frames--> tgr_agg_merge
+         ^                                | staged level  | independent path      | merged stream
+         |  raw request                   v               v                       v
+    tgr_agg_mode <------------------------+  --cmd--> tgr_agg_bond <--------------+
+         ^   route                                        | 4 lanes, scramblers, markers
+         |                                                v
+    tgr_agg_csr (APB, MODE, counters)                 serializers
 
 Units
 ~~~~~
@@ -615,6 +615,8 @@ Units
 =============  =====  ========================================================
 Unit           Count  Contents
 =============  =====  ========================================================
+tgr_agg_in     4      input stage of one source: two blocks with their raw
+                      marks, registered ready, staged level
 tgr_agg_src    4      router of one source, frame check, source field, abort
                       insertion, FIFO of SRC_DEPTH blocks in flops
 tgr_agg_merge  1      round-robin frame choice, cut-through stream, frame and
@@ -637,9 +639,15 @@ data never changed until the transfer, except where a core reset clears it.
 Ready never depends on the valid or the data of the same transfer. Outputs
 marked *reg* come straight from a flop.
 
-Source blocks (instance to tgr_agg_src)
-   Routed by the raw level ``i_raw`` that the instance shows in the cycle of
-   the transfer. A raw block goes to the FIFO when ``i_raw_to_fifo`` is high
+Source blocks (instance to tgr_agg_in)
+   ``o_ready`` (reg, gated by the core reset of ``tgr_agg`` in ``tgr_agg``)
+   is high while the stage has a free entry. A block is written with the
+   level ``i_raw`` of the cycle of its transfer as its raw mark.
+
+Staged blocks (tgr_agg_in to tgr_agg_src)
+   ``o_valid``, ``o_block`` and ``o_raw`` come from flops, ``o_raw`` through
+   one multiplexer between the mark of the head and the level registered in
+   the cycle before. A block is routed by its mark ``i_raw``. A raw block goes to the FIFO when ``i_raw_to_fifo`` is high
    and to the independent path otherwise. A scrambled block follows
    ``i_scr_route``: ``SCR_LANE`` to the independent path, ``SCR_HOLD`` waits
    with ``o_ready`` low, ``SCR_DROP`` is taken and dropped. ``o_ready`` for a
@@ -664,13 +672,24 @@ Frame ready (tgr_agg_src to tgr_agg_merge)
    (reg, ``frame_block_t``) carries ``last`` on a trailer, a service block
    and an abort, and ``is_abort`` on an abort.
 
+Source reset (tgr_agg_in)
+   ``i_src_rst_n`` low drops the raw entries of the stage at the edge and
+   keeps the scrambled ones in order. A scrambled entry that moves up to the
+   head over a dropped raw one is hidden for one cycle, because the lane
+   decides its ready from the mark of the waiting block one cycle ahead and
+   must see a scrambled block before it takes it, to put a handover marker
+   in front of it. A raw head can still leave in the first cycle of the
+   reset, toward the independent path only.
+
 Source reset (tgr_agg_src)
    ``i_src_rst_n`` low clears the FIFO and the frame check. When a block of
    the oldest frame has been popped and its last block has not, an abort
    with reason ``ABORT_SOURCE_RESET`` is written into the cleared FIFO in the
    first cycle of the reset, with ``last`` set. It is the only block that
    ``o_head_valid`` shows while the reset lasts. A pop in the first cycle of
-   the reset counts as popped. ``o_ready`` is low during the reset.
+   the reset counts as popped. During the reset ``o_ready`` is low for a
+   FIFO-bound block only, so a scrambled block kept in the input stage can
+   still leave for its lane or be dropped.
 
 Merged stream (tgr_agg_merge to tgr_agg_bond)
    valid/ready, ``frame_block_t``. The merge picks a source round robin,
@@ -685,13 +704,16 @@ Merged stream (tgr_agg_merge to tgr_agg_bond)
 
 Independent path (tgr_agg_src k to lane k of tgr_agg_bond)
    valid/ready, ``ind_block_t``. ``raw`` set means that lane k must scramble
-   the payload. ``tgr_agg_src`` passes the block of the instance and its raw
-   level through without a register, and ``o_ind_ready[k]`` (reg) is high
+   the payload. ``tgr_agg_src`` passes the head of the input stage and its
+   mark through without a register, and ``o_ind_ready[k]`` (reg) is high
    only when lane k can offer the block in the next cycle within the block
-   timing rule. A block taken from the instance is loaded into the lane
-   output register at the edge of its transfer and offered in the next
-   cycle, so it passes one register stage. The instance holds a block until
-   it is taken, which keeps the valid and the data of this path stable.
+   timing rule. A block taken from the instance is written into the input
+   stage at the edge of its transfer, loaded into the lane output register
+   at the edge of the cycle in which it leaves the stage, and offered in the
+   cycle after, so it passes two register stages. The stage holds its head
+   until it is taken, which keeps the valid and the data of this path
+   stable. Neither core reset gates this path, so it starts at the flops of
+   the input stage and the mode controller and ends in the lane register.
 
 Lane commands (tgr_agg_mode to tgr_agg_bond)
    ``i_cmd_valid`` with ``i_cmd`` (``bond_cmd_t``) is held until the one-cycle
@@ -716,6 +738,45 @@ Scramblers
    or not at all (PRBS). A core reset of ``tgr_agg`` sets it to all ones,
    nothing else loads it.
 
+tgr_agg_in
+~~~~~~~~~~
+
+================================  ====  =====================  =============================
+Port                              Dir   Type                   Meaning
+================================  ====  =====================  =============================
+i_clk, i_rst_n                    in    logic                  clock, core reset of ``tgr_agg``
+i_src_rst_n                       in    logic                  core reset of the instance
+i_valid, i_block; o_ready         i/o   ``block_t``            blocks of the instance, ready
+                                                               (reg)
+i_raw                             in    logic                  level ``o_lane_raw`` of the
+                                                               instance
+o_valid, o_block; i_ready         o/i   ``block_t``            head of the stage (reg)
+o_raw                             out   logic                  staged level
+================================  ====  =====================  =============================
+
+The stage holds two entries, each a block with its raw mark, the head in
+entry 0. A pop shifts entry 1 into entry 0, and a block taken goes into the
+first entry free after the pop, so a block can be taken in every cycle in
+which the head leaves. ``o_ready`` is a flop that is set when entry 1 is free
+after the edge. Control flops are reset by ``i_rst_n``, so the core reset of
+``tgr_agg`` empties the stage. The data flops are not reset.
+
+``o_raw`` is the mark of the head while the stage holds a block, and the
+level ``i_raw`` registered at the previous edge while it is empty. That
+register is reset to scrambled, so after a core reset of ``tgr_agg`` the
+staged level shows raw only once a raw level has been registered.
+
+======================================  ==========================================
+Event at an edge                        Seen in the next cycle
+======================================  ==========================================
+block taken into an empty stage         ``o_valid`` high with the block and its
+                                        mark
+second block taken while the head       ``o_ready`` low
+stays
+raw head dropped in an instance reset,  ``o_valid`` low for one cycle, then the
+scrambled entry behind it               scrambled block
+======================================  ==========================================
+
 tgr_agg_src
 ~~~~~~~~~~~
 
@@ -727,8 +788,9 @@ Port                              Dir   Type                   Meaning
 ================================  ====  =====================  =============================
 i_clk, i_rst_n                    in    logic                  clock, core reset of ``tgr_agg``
 i_src_rst_n                       in    logic                  core reset of the instance
-i_valid, i_block; o_ready         i/o   ``block_t``            blocks of the instance
-i_raw                             in    logic                  raw level of the instance
+i_valid, i_block; o_ready         i/o   ``block_t``            staged blocks of the instance
+i_raw                             in    logic                  staged level, the raw mark of
+                                                               the staged block
 i_raw_to_fifo                     in    logic                  raw blocks go to the FIFO
 i_scr_route                       in    ``scr_route_e``        fate of scrambled blocks
 i_start_level                     in    ``[SRC_LEVEL_W-1:0]``  START_LEVEL
@@ -748,12 +810,14 @@ or from the block written in the same cycle when the FIFO held one block.
 ``o_ready`` is combinational from ``i_rst_n``, ``i_src_rst_n``, ``i_raw``,
 ``i_raw_to_fifo``, ``i_scr_route``, ``i_ind_ready`` and flops of the unit,
 and never from ``i_valid`` or ``i_block``. For a FIFO-bound block it is the
-inverse of a registered full flag, so a place freed by a pop can be taken in
-the cycle after the pop. The independent path has no register in this unit.
-``o_ind_valid`` is ``i_valid`` of a block routed to the lane, gated by both
-resets, ``o_ind`` is ``i_block`` with ``i_raw``, and for such a block
-``o_ready`` is ``i_ind_ready``. The block is taken exactly when the lane
-loads it into its output register.
+inverse of a registered full flag, gated by ``i_src_rst_n``, so a place
+freed by a pop can be taken in the cycle after the pop. The independent
+path has no register in this unit. ``o_ind_valid`` is ``i_valid`` of a block
+routed to the lane, with no reset in its logic, ``o_ind`` is ``i_block``
+with ``i_raw``, and for such a block ``o_ready`` is ``i_ind_ready`` gated by
+``i_rst_n``. The block is taken exactly when the lane loads it into its
+output register, which the core reset of ``tgr_agg`` clears in the same
+cycle.
 
 Every output marked (reg) shows the state after the clock edge, so you see
 the effect of an edge in the cycle that follows it.
@@ -976,12 +1040,14 @@ Independent stage
    mode stays independent, the lane has sent its reset idle, no block is
    prepared for the lane and either the handover flag is clear or the block
    waiting at ``i_ind`` is raw. A block taken is loaded into the output
-   register at the same edge and offered in the next cycle. This is the only
-   register between the instance and the lane. While the handover flag is
-   set the ready depends on the raw bit of the waiting block. This is a
-   registered dependence, which relies on the instance holding its block
-   and its level until the block is taken, because only a scrambled block
-   needs the marker in front of it.
+   register at the same edge and offered in the next cycle. It is the
+   second register between the instance and the lane, after the input stage
+   of ``tgr_agg``. While the handover flag is set the ready depends on the
+   raw bit of the waiting block. This is a registered dependence, which
+   relies on the input stage holding its head and its mark until the head is
+   taken, because only a scrambled block needs the marker in front of it.
+   The one head that changes without a take, a scrambled entry moving up in
+   an instance reset, is hidden for a cycle for this reason.
 
    A lane is free four cycles after a take, so ``o_ind_ready`` rises five
    cycles after the serializer takes the previous block, and a block taken
@@ -1043,7 +1109,8 @@ tgr_agg_mode
 Port                              Dir   Type                   Meaning
 ================================  ====  =====================  =============================
 i_mode                            in    ``agg_mode_t``         MODE register
-i_src_raw[S]                      in    logic                  raw levels
+i_src_raw[S]                      in    logic                  staged levels of the input
+                                                               stages
 i_fifo_empty[S]                   in    logic                  source FIFOs empty
 i_merge_busy                      in    logic                  merge holds a frame
 i_bond_state                      in    ``bond_state_t``       mode in force
