@@ -831,7 +831,7 @@ between its ports and its units, which no unit report times:
 Signal                                 Gate in ``tgr_agg``
 =====================================  =======================================
 ``o_src_ready``                        AND with the core reset ``i_rst_n``
-source valid into ``tgr_agg_src``      AND with ``i_rst_n``
+source valid into ``tgr_agg_in``       AND with ``i_rst_n``
 lane ready into ``tgr_agg_bond``       AND with ``i_rst_n``
 ``o_lane_valid``                       AND with ``i_rst_n``
 ``o_raw_req``                          OR with the inverted ``i_rst_n``
@@ -849,11 +849,12 @@ Driver                     Load                    Logic                        
 =========================  ======================  =====================================  ==================
 agg_merge.o_pop            agg_src.i_pop           round-robin pick and output space /    from agg_src,
                                                    head reload, pointers and counts       agg_bond
-agg_src.o_ready            lane.i_lane_ready       route ready and resets / lane take     lane to csr, from
-                                                   and slot tick                          lane, agg_bond,
+agg_src.o_ready            agg_in.i_ready          route ready and resets / head pop and  from agg_in,
+                                                   entry shift                            agg_bond,
                                                                                           agg_mode, chip
                                                                                           resets
-agg_src.o_proto_error      agg_csr.i_inc           frame check of the taken block /       from lane,
+agg_in.o_ready             lane.i_lane_ready       register / lane take and slot tick     lane to csr
+agg_src.o_proto_error      agg_csr.i_inc           frame check of the taken block /       from agg_in,
                                                    registered increment                   agg_bond,
                                                                                           agg_mode, chip
                                                                                           resets
@@ -865,39 +866,53 @@ agg_csr.o_config           agg_src.i_start_level   voted registers / start level
 agg_csr.o_config           agg_bond.i_am_period    voted registers / marker period        no
                                                    compare, round choice
 agg_csr.o_config           agg_mode.i_mode         voted registers / step choice          no
-lane.o_lane_valid          agg_src.i_valid         block valid and reset / take, frame    agg_src to
+lane.o_lane_valid          agg_in.i_valid          block valid and reset / take, entry    from chip resets
+                                                   write
+lane.o_lane_block          agg_in.i_block          block register / entry write           no
+lane.o_raw_active          agg_in.i_raw            raw mode register, or the raw          from agg_mode,
+                                                   request in reset / mark and level      chip resets
+                                                   registers
+agg_in.o_valid             agg_src.i_valid         head valid register / take, frame      agg_src to
                                                    check                                  agg_bond, agg_csr
-lane.o_raw_active          agg_src.i_raw           raw mode register, or the raw          agg_src to lane,
-                                                   request in reset / route and frame     agg_bond, agg_csr
-                                                   check
-lane.o_raw_active          agg_mode.i_src_raw      as above / step and phase conditions   no
+agg_in.o_block             agg_src.i_block         head register / frame check, FIFO      agg_src to
+                                                   write                                  agg_bond, agg_csr
+agg_in.o_raw               agg_src.i_raw           mark or level register / route and     agg_src to agg_in,
+                                                   frame check                            agg_bond, agg_csr
+agg_in.o_raw               agg_mode.i_src_raw      as above / step and phase conditions   no
 =========================  ======================  =====================================  ==================
 
-``o_ind_valid`` and ``o_ind`` of ``tgr_agg_src`` come from no register.
-They carry the block of a source that is bound for its lane into the lane
-output register of ``tgr_agg_bond`` in the same cycle, so they appear only
-inside chains through ``tgr_agg_src``. The chain through the source ready
-runs from ``o_raw_active`` of ``tgr_lane``, from ``o_ind_ready`` of
+Every block and level of an instance enters ``tgr_agg`` through the
+registers of ``tgr_agg_in``, so the chains from ``tgr_lane`` and from the
+chip resets through ``tgr_lane`` end at the input stage. ``o_ind_valid`` and
+``o_ind`` of ``tgr_agg_src`` come from no register. They carry the head of
+the input stage that is bound for its lane into the lane output register of
+``tgr_agg_bond`` in the same cycle, so they appear only inside chains
+through ``tgr_agg_src``, and no reset enters them. The chain through the
+source ready runs from the input stage, from ``o_ind_ready`` of
 ``tgr_agg_bond`` (a register of ``tgr_agg_lane``), from the route registers
 of ``tgr_agg_mode`` and from both core resets, through the ready logic of
-``tgr_agg_src`` and the AND gate of ``tgr_agg`` into ``i_lane_ready`` of
-``tgr_lane``, and on through the block tick into ``tgr_csr``. The raw
-request leaves ``tgr_agg_mode`` from a register, but it passes the OR gate
-of ``tgr_agg`` and, while an instance is in reset, the reset select of
-``o_raw_active`` in ``tgr_lane``, so it starts chains that run through
-``tgr_lane`` and then ``tgr_agg_src``.
+``tgr_agg_src`` into ``i_ready`` of ``tgr_agg_in``. The ready to the
+instance leaves ``tgr_agg_in`` from a register and passes the AND gate of
+``tgr_agg`` into ``i_lane_ready`` of ``tgr_lane``, and on through the block
+tick into ``tgr_csr``. The raw request leaves ``tgr_agg_mode`` from a
+register, but it passes the OR gate of ``tgr_agg`` and, while an instance is
+in reset, the reset select of ``o_raw_active`` in ``tgr_lane``, so it
+starts chains that run through ``tgr_lane`` into the input stage and into
+``tgr_csr``.
 
-``syn/boundary.tsv`` holds 80 chains of ``tgr_quad``, grouped as follows:
+``syn/boundary.tsv`` holds 55 chains of ``tgr_quad``, grouped as follows:
 
 ==============================================================  ======
 Group                                                           Chains
 ==============================================================  ======
-between the units of ``tgr_agg``                                17
-from the source ready into ``tgr_lane``                         8
-from ``tgr_lane`` into the sources and the mode controller      12
-from the raw request through ``tgr_lane``                       8
-from the core reset of each instance                            14
-from the core reset of ``tgr_agg`` and the chip lane ready      21
+between the units of ``tgr_agg``                                15
+from the source ready into the input stage                      4
+from the input stage into the sources and the mode controller   12
+from the input stage ready into ``tgr_lane``                    2
+from ``tgr_lane`` into the input stage                          3
+from the raw request through ``tgr_lane``                       2
+from the core reset of each instance                            5
+from the core reset of ``tgr_agg`` and the chip lane ready      12
 ==============================================================  ======
 
 A chain may pass through up to three units and then carries a wire
@@ -906,10 +921,12 @@ each gate of the table above on the path of the chain, and 50 ps for the OR
 gate and its inverter on the path from ``i_agg_rst_n``. The buffers of the
 reset nets are taken as part of the chip input budget, as for ``i_rst_n``
 of ``tgr_top``. Ports of ``tgr_agg`` that are arrays over the sources or
-lanes meet the one report of ``tgr_agg_src`` every bit to every bit, so each
-source is checked with the worst element.
+lanes meet the one report of ``tgr_agg_src`` or ``tgr_agg_in`` every bit to
+every bit, so each source is checked with the worst element.
 
-Before placement, the five units were synthesized with ``make -C syn
+The two tables below were measured before the input stage was added, on 80
+chains of ``tgr_quad`` that ran from ``tgr_lane`` straight into
+``tgr_agg_src``. Before placement, the five units were synthesized with ``make -C syn
 unit-ports PORT_UNITS="tgr_agg_src tgr_agg_merge tgr_agg_bond tgr_agg_mode
 tgr_agg_csr" NUM_CORES=2``. ``make -C syn boundary BOUNDARY_STAGE=synth``
 then read these reports and, given in ``BOUNDARY_ARGS`` with ``--report``,
@@ -992,10 +1009,38 @@ setup path runs from ``i_ind_valid`` to its stage registers.
 reset and reaches one of these inputs through ``tgr_lane`` or through
 ``tgr_agg_src`` fails, and so does the raw request on its way through the
 reset select of ``tgr_lane`` and ``tgr_agg_src`` into ``i_ind_valid``.
-These chains must be fixed in the RTL, which has not been changed, and
-their rows keep the allowances given above. Of the chains that start at
-an output of a unit, only that of the raw request fails, and the tightest
-of the others fits by +133.9 ps.
+Of the chains that start at an output of a unit, only that of the raw
+request fails, and the tightest of the others fits by +133.9 ps.
+
+The input stage ``tgr_agg_in`` was added to end these chains at its
+registers, and the resets were taken out of ``o_ind_valid`` of
+``tgr_agg_src``. With the routed reports of ``tgr_agg_in`` and
+``tgr_agg_src`` laid out again (``make -C syn pnr PNR_UNITS=tgr_agg_in
+NUM_CORES=2`` and the same for ``tgr_agg_src``), ``make -C syn boundary``
+checks 147 chains. All 55 chains of ``tgr_quad`` fit. The 17 chains that
+read the report of ``tgr_ingress`` fail as missing, because that report is
+stale, so the check fails. The tightest chains of ``tgr_quad`` are:
+
+=====================================================================  ===========  ========================
+Chain                                                                  Margin       Measured by
+=====================================================================  ===========  ========================
+agg_in.o_raw through agg_src to agg_bond.i_ind_valid                   +110.4 ps    ``make -C syn boundary``
+agg_in.o_valid through agg_src to agg_bond.i_ind_valid                 +185.4 ps    ``make -C syn boundary``
+agg_in.o_raw through agg_src to agg_bond.i_ind                         +253.8 ps    ``make -C syn boundary``
+``i_rst_n`` through agg_src (source reset) to agg_in.i_ready           +316.8 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (valid) to agg_in.i_valid                     +338.3 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through agg_src to agg_in.i_ready                      +345.8 ps    ``make -C syn boundary``
+agg_src.o_head_valid through agg_merge to agg_src.i_pop                +373.6 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw) to agg_in.i_raw                         +411.3 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw) to agg_in.i_raw                     +414.9 ps    ``make -C syn boundary``
+=====================================================================  ===========  ========================
+
+``tgr_agg_in`` routes with a worst setup slack of +925.7 ps and a worst hold
+slack of +19.0 ps, and ``tgr_agg_src`` with +400.3 ps and +12.7 ps (WC,
+``logs/6_report.json`` of ``make -C syn pnr``). The staged level leaves
+``tgr_agg_in`` 394 ps after the clock, through the multiplexer between the
+mark of the head and the registered level, and this output starts the
+tightest chain.
 
 Results
 -------
@@ -1367,9 +1412,10 @@ and with an ideal clock, and the ports are timed against the 30 % budgets.
 Synthesis of ``tgr_agg``
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The figures below were measured on the RTL of ``tgr_agg`` as committed with
-this document, with the pass-through of the independent path, and with
-``NUM_CORES=2``. ``make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg``
+The figures below were measured on the RTL of ``tgr_agg`` before the input
+stage (``tgr_agg_in``) was added, with the pass-through of the independent
+path, and with ``NUM_CORES=2``. They have not been measured again with the
+input stage. ``make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg``
 synthesized the design, wrote its port report and timed it, and ``make -C
 syn unit-synth UNITS=tgr_agg`` and ``make -C syn tmr`` then read that
 netlist.
@@ -1450,14 +1496,16 @@ Layout of ``tgr_agg``
 
 Each unit of ``tgr_agg`` was laid out alone at full size with ``make pnr``,
 from the sources in the fingerprint of its port report, which are those
-committed with this document. The columns are those of Layout of units,
+committed with this document. ``tgr_agg_in`` and ``tgr_agg_src`` were laid
+out with ``NUM_CORES=2`` after the input stage was added. The columns are those of Layout of units,
 and the figures come from ``make pnr`` and from ``make -C syn pnr-sta``,
 which ``make pnr`` calls on each unit.
 
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 Unit           Cells   Macros  Core area   Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
-tgr_agg_src    13,201  0       4,315 um2   0                  +428.2 ps  +51.9 ps  +668.8 ps    +15.3 ps  241           165.9 ps              14.7 ps   passed
+tgr_agg_in     1,043   0       294 um2     0                  +925.7 ps  +39.6 ps  +1,200.0 ps  +19.0 ps  81            113.6 ps              9.0 ps    passed
+tgr_agg_src    13,204  0       4,315 um2   0                  +400.3 ps  +42.8 ps  +660.2 ps    +12.7 ps  223           163.3 ps              16.2 ps   passed
 tgr_agg_merge  1,063   0       187 um2     0                  +337.3 ps  +38.3 ps  +612.9 ps    +20.1 ps  76            90.5 ps               6.2 ps    passed
 tgr_agg_bond   8,273   0       2,640 um2   0                  +503.9 ps  +41.1 ps  +751.6 ps    +19.4 ps  477           138.0 ps              16.1 ps   passed
 tgr_agg_mode   407     0       90 um2      0                  +986.3 ps  +40.4 ps  +1,242.3 ps  +19.8 ps  38            80.1 ps               8.0 ps    passed
@@ -1465,11 +1513,12 @@ tgr_agg_csr    3,408   0       1,074 um2   0                  +471.9 ps  +40.6 p
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 
 The worst setup path at WC runs from an input in every unit: in
-``tgr_agg_src`` from ``i_block`` to a FIFO slot, in ``tgr_agg_merge`` from
+``tgr_agg_in`` from ``i_ready`` to a control register, in ``tgr_agg_src``
+from ``i_block`` to a FIFO slot, in ``tgr_agg_merge`` from
 ``i_head_valid`` to ``o_pop``, in ``tgr_agg_bond`` from ``i_ind_valid`` to a
 stage register, in ``tgr_agg_mode`` from ``i_src_raw`` to the command
 register and in ``tgr_agg_csr`` from ``i_presetn`` to ``o_pslverr``. The
-reference latencies at WC range from 80.1 ps to 165.9 ps, and the top-level
+reference latencies at WC range from 80.1 ps to 163.3 ps, and the top-level
 tree of ``tgr_quad`` must bring them within 50 ps of one another and of the
 units of the four instances.
 
