@@ -1417,44 +1417,64 @@ The top-level bench of ``tgr_quad`` (``dv/quad``) drives four matrices, one
 fast-command source and the APB port, feeds the frames that ``tb_bond_rx``
 splits by source to one reference model and scoreboard per instance, and
 runs four standalone ``tgr_top`` beside the chip for the independent mode.
+A probe bound into every ``tgr_top`` of the chip reads the lane port of each
+instance toward ``tgr_agg``. The standalone instances take a block in the
+cycle after ``tgr_agg`` took a scrambled block from their chip twins, and the
+receiver model uses the port to place the notice of an instance reset.
 
-=====================  ======================================================
-Test                   Checks
-=====================  ======================================================
-quad_independent       every lane block equal to that of a standalone
-                       instance on the same inputs
-quad_bonded_n1/n2/n4   random traffic with lane stalls and skew, every event
-                       exact by the reference models
-quad_load_n1/n2/n4     the three load points, three seeds each: no trigger
-                       skipped or lost, no record lost, slot efficiency of at
-                       least 95 %
-quad_load_n1_hits3     N = 1 at 3 hits per crossing, over the lane's
-                       capacity, three seeds (B6); two are known misses
-quad_latency           first and later headers of a trigger on an idle chip
-                       at N = 1, 2 and 4
-quad_raw_latency       header latency of a standalone instance in raw mode
-quad_mode_changes      mode and N changes in every direction in mid-traffic
-                       with lane skew (B1, B3)
-quad_held_reset        one instance held in core reset during a change (B4)
-quad_prbs_hold         one instance in PRBS mode during a change (B4)
-quad_agg_reset         core reset of ``tgr_agg`` in every phase of both
-                       changes (B5)
-quad_instance_reset    core reset of each instance alone in mid-frame
-quad_cut_header        event cut on an independent lane by an instance
-                       reset, followed by the next header
-quad_cut_enter         the same, followed by Enter with the instance held
-                       in reset
-quad_cut_agg_reset     the same, followed by a core reset of ``tgr_agg``
-quad_stall             lanes stalled for long stretches
-quad_regs              register-file reset, the APB decode of every select
-                       value and an access in the first cycle after each
-                       reset
-quad_mixed             all of the above drawn at random, for
-                       ``make regress-quad``
-lane_raw               raw mode of the instance lane, unit bench of
-                       ``tgr_lane``, with a service frame held through a
-                       core reset and taken in the first cycle after it
-=====================  ======================================================
+=============================  ======================================================
+Test                           Checks
+=============================  ======================================================
+quad_independent               every block that ``tgr_agg`` takes from an instance
+                               equal to that of a standalone instance on the same
+                               inputs, and every lane block equal to the next block
+                               taken from its instance, offered in the cycle due
+quad_bonded_n1/n2/n4           random traffic with lane stalls and skew, every event
+                               exact by the reference models
+quad_load_n1/n2/n4             the three load points, three seeds each: no trigger
+                               skipped or lost, no record lost, slot efficiency of at
+                               least 95 %
+quad_load_n1_hits3             N = 1 at 3 hits per crossing, over the lane's
+                               capacity, three seeds (B6); two are known misses
+quad_latency                   first and later headers of a trigger on an idle chip
+                               at N = 1, 2 and 4
+quad_raw_latency               header latency of a standalone instance in raw mode
+quad_mode_changes              mode and N changes in every direction in mid-traffic
+                               with lane skew (B1, B3)
+quad_held_reset                one instance held in core reset during a change (B4)
+quad_prbs_hold                 one instance in PRBS mode during a change (B4)
+quad_agg_reset                 core reset of ``tgr_agg`` in every phase of both
+                               changes (B5)
+quad_instance_reset            core reset of each instance alone in mid-frame
+quad_cut_header                event cut on an independent lane by an instance
+                               reset, followed by the next header
+quad_cut_enter                 the same, followed by Enter with the instance held
+                               in reset
+quad_cut_agg_reset             the same, followed by a core reset of ``tgr_agg``
+quad_stall                     lanes stalled for long stretches
+quad_regs                      register-file reset, the APB decode of every select
+                               value and an access in the first cycle after each
+                               reset
+quad_mixed                     all of the above drawn at random, for
+                               ``make regress-quad``
+agg_stage_reset_independent    instance core reset in independent mode while the
+                               input stage and the lane register hold scrambled
+                               blocks: the held blocks next on the lane, unchanged
+                               and in order, then the first idle after the reset
+agg_stage_reset_bonded         instance core reset with every lane stalled and the
+                               input stages full of raw blocks: no dropped block on a
+                               lane, the frame closed by an abort (reason 2) or
+                               removed, no protocol error, other sources unaffected
+agg_stage_ready                a stalled independent lane takes exactly three blocks
+                               and holds them unchanged; a block offered in the first
+                               cycle after a core reset of ``tgr_agg`` is taken
+agg_stage_mode_change          Enter and Leave with levels changing in the cycle
+                               after a transfer: no block on the wrong path, no
+                               scrambled block unsent when a group starts
+lane_raw                       raw mode of the instance lane, unit bench of
+                               ``tgr_lane``, with a service frame held through a
+                               core reset and taken in the first cycle after it
+=============================  ======================================================
 
 The bench reads "a ready frame waits" as a frame open in the merged stream or
 an event closed 120 or more cycles earlier whose header has not been taken,

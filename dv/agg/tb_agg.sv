@@ -17,6 +17,7 @@ module tb_agg;
   localparam int WATCHDOG_CYCLES = 30000;
   localparam int MODE_TIMEOUT = 20000;
   localparam int DRAIN_TIMEOUT = 60000;
+  localparam int INDEPENDENT_LATENCY = 2;
 
   // Clock and resets
   logic clk = 0;
@@ -109,6 +110,10 @@ module tb_agg;
       .i_clk       (clk),
       .i_rst_n     (agg_rst_n),
       .i_src_rst_n (src_rst_n),
+      .i_src_valid (src_valid),
+      .i_src_ready (src_ready),
+      .i_src_block (src_block),
+      .i_src_raw   (src_raw),
       .i_lane_valid(lane_valid),
       .i_lane_block(lane_block),
       .o_lane_ready(lane_ready)
@@ -173,6 +178,9 @@ module tb_agg;
   longint unsigned exact_late = 0;
   longint unsigned exact_latency_max = 0;
   longint unsigned exact_latency_min = 64'hFFFF_FFFF;
+  longint unsigned exact_group_checks = 0;
+  bit lane_have_take[NUM_LANES];
+  longint unsigned lane_last_take[NUM_LANES];
 
   // Lane monitor of the testbench, independent of the receiver
   logic [SCRAMBLER_W-1:0] monitor_state[NUM_LANES];
@@ -223,6 +231,8 @@ module tb_agg;
     end
     for (int k = 0; k < NUM_LANES; k++) begin
       exact_on[k] = 0;
+      lane_have_take[k] = 0;
+      lane_last_take[k] = 0;
       monitor_state[k] = '1;
       expect_reset_idle[k] = 0;
       markers_taken[k] = 0;
@@ -409,6 +419,7 @@ module tb_agg;
           exact_on[k] = 0;
           exact_q[k].delete();
           exact_cycle_q[k].delete();
+          lane_have_take[k] = 0;
         end
       end
     end else if (!agg_rst_prev) begin
@@ -471,7 +482,6 @@ module tb_agg;
   always @(posedge clk) begin
     logic [63:0] payload;
     logic [SCRAMBLER_W-1:0] state;
-    longint unsigned taken_cycle;
     for (int k = 0; k < NUM_LANES; k++) begin
       new_offer[k] = 0;
       if (lane_valid[k] && !(lane_prev_valid[k] && !lane_prev_ready[k])) begin
@@ -504,35 +514,71 @@ module tb_agg;
           if (payload[MARKER_LAST_BIT]) last_markers_taken[k]++;
         end
 
-        // Bit-exact independent lane after its handover marker
+        // Bit-exact independent lane between a last marker and the next group
         if (exact_check) begin
-          if (!exact_on[k]) begin
-            if (is_marker(lane_block[k][1:0], payload) && payload[MARKER_LAST_BIT]) begin
+          if (is_marker(lane_block[k][1:0], payload)) begin
+            if (payload[MARKER_LAST_BIT]) begin
               exact_on[k] = 1;
+            end else if (exact_on[k]) begin
+              exact_on[k] = 0;
+              group_flush_check(k);
             end
-          end else if (exact_q[k].size() == 0) begin
-            check(0, $sformatf("lane %0d: block %016h with no block of instance %0d taken", k,
-                               lane_block[k][BLOCK_W-1:2], k));
-          end else begin
-            check(lane_block[k] == exact_q[k][0], $sformatf(
-                  "lane %0d: block %b/%016h, instance %0d sent %b/%016h", k, lane_block[k][1:0],
-                  lane_block[k][BLOCK_W-1:2], k, exact_q[k][0][1:0], exact_q[k][0][BLOCK_W-1:2]));
-            void'(exact_q[k].pop_front());
-            taken_cycle = exact_cycle_q[k].pop_front();
-            if (lane_offer[k] - taken_cycle > exact_latency_max) begin
-              exact_latency_max = lane_offer[k] - taken_cycle;
-            end
-            if (lane_offer[k] - taken_cycle < exact_latency_min) begin
-              exact_latency_min = lane_offer[k] - taken_cycle;
-            end
-            if (lane_offer[k] != taken_cycle + 1) exact_late++;
-            exact_blocks++;
+          end else if (exact_on[k]) begin
+            exact_compare(k);
           end
         end
+        lane_have_take[k] = 1;
+        lane_last_take[k] = cycle;
       end
     end
     check_lane_states();
   end
+
+  // Compare a lane block with the next scrambled block of its instance
+  // A block taken in cycle t is due on the lane in cycle t + 2, or as soon
+  // as the block timing lets the lane offer again after its previous take.
+  function automatic void exact_compare(int k);
+    longint unsigned taken_cycle;
+    longint unsigned due;
+    if (exact_q[k].size() == 0) begin
+      check(0, $sformatf("lane %0d: block %016h with no block of instance %0d taken", k,
+                         lane_block[k][BLOCK_W-1:2], k));
+      return;
+    end
+    check(lane_block[k] == exact_q[k][0], $sformatf(
+          "lane %0d: block %b/%016h, instance %0d sent %b/%016h", k, lane_block[k][1:0],
+          lane_block[k][BLOCK_W-1:2], k, exact_q[k][0][1:0], exact_q[k][0][BLOCK_W-1:2]));
+    void'(exact_q[k].pop_front());
+    taken_cycle = exact_cycle_q[k].pop_front();
+    if (lane_offer[k] - taken_cycle > exact_latency_max) begin
+      exact_latency_max = lane_offer[k] - taken_cycle;
+    end
+    if (lane_offer[k] - taken_cycle < exact_latency_min) begin
+      exact_latency_min = lane_offer[k] - taken_cycle;
+    end
+    due = taken_cycle + INDEPENDENT_LATENCY;
+    if (lane_have_take[k] && lane_last_take[k] + BLOCK_CYCLES > due) begin
+      due = lane_last_take[k] + BLOCK_CYCLES;
+    end
+    if (lane_offer[k] != due) begin
+      exact_late++;
+      if (tb_pkg::verbose || exact_late <= 5) begin
+        info($sformatf("lane %0d: block taken in cycle %0d offered in cycle %0d, due in cycle %0d",
+                       k, taken_cycle, lane_offer[k], due));
+      end
+    end
+    exact_blocks++;
+  endfunction
+
+  // Every scrambled block taken before a group starts has been sent
+  function automatic void group_flush_check(int k);
+    exact_group_checks++;
+    for (int j = 0; j < NUM_LANES; j++) begin
+      check(exact_q[j].size() == 0, $sformatf(
+            "lane %0d joins a group while %0d scrambled blocks of instance %0d are unsent", k,
+            exact_q[j].size(), j));
+    end
+  endfunction
 
   // Lanes that are off offer nothing, and a lane that comes on sends an idle
   // in the last marker round of the old group
@@ -922,6 +968,7 @@ module tb_agg;
   endtask
 
   `include "tb_agg_tests.svh"
+  `include "tb_agg_stage.svh"
 
   initial begin
     tb_pkg::read_plusargs();
@@ -941,6 +988,10 @@ module tb_agg;
       "agg_fairness": test_fairness();
       "agg_efficiency": test_efficiency();
       "agg_reset_count": test_reset_count();
+      "agg_stage_reset_independent": test_stage_reset_independent();
+      "agg_stage_reset_bonded": test_stage_reset_bonded();
+      "agg_stage_ready": test_stage_ready();
+      "agg_stage_mode_change": test_stage_mode_change();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     leftovers();

@@ -51,12 +51,12 @@
                                               k, exact_q[k].size(), k));
     end
 
-    // One register stage between the instance and the lane
-    info($sformatf("%0d of %0d instance blocks offered later than the cycle after they were taken, %0d to %0d cycles after",
+    // Input stage and lane register between the instance and the lane
+    info($sformatf("%0d of %0d instance blocks offered off the cycle due, %0d to %0d cycles after they were taken",
                    exact_late, exact_blocks, exact_latency_min, exact_latency_max));
     if ($test$plusargs("check_latency")) check(exact_late == 0, $sformatf(
-          "%0d of %0d instance blocks reach the lane more than one register stage after they were taken (up to %0d cycles)",
-          exact_late, exact_blocks, exact_latency_max));
+          "%0d of %0d instance blocks not offered two cycles after they were taken or as soon as the lane register was free",
+          exact_late, exact_blocks));
     check(exact_blocks > 10000, $sformatf("only %0d lane blocks compared", exact_blocks));
     check(u_rx.handover_markers == NUM_LANES, $sformatf("%0d handover markers, expected %0d",
                                                         u_rx.handover_markers, NUM_LANES));

@@ -9,6 +9,10 @@ module tb_bond_rx
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic [NUM_SOURCES-1:0]              i_src_rst_n,
+    input  logic [NUM_SOURCES-1:0]              i_src_valid,
+    input  logic [NUM_SOURCES-1:0]              i_src_ready,
+    input  logic [NUM_SOURCES-1:0][BLOCK_W-1:0] i_src_block,
+    input  logic [NUM_SOURCES-1:0]              i_src_raw,
     input  logic [  NUM_LANES-1:0]              i_lane_valid,
     input  logic [  NUM_LANES-1:0][BLOCK_W-1:0] i_lane_block,
     output logic [  NUM_LANES-1:0]              o_lane_ready
@@ -88,7 +92,27 @@ module tb_bond_rx
   logic [NUM_SOURCES-1:0] src_rst_prev = '1;
 
   // Notices of instance resets waiting for their place in the lane order
-  longint unsigned notices[NUM_LANES][$];
+  // Each keeps the number of blocks its instance had handed over before the
+  // reset, so that the blocks still held in tgr_agg go ahead of it.
+  typedef struct {
+    longint unsigned reset_cycle;
+    longint unsigned handed_before;
+  } notice_t;
+  notice_t notices[NUM_LANES][$];
+
+  // Recent blocks that tgr_agg took from each instance
+  typedef struct {
+    longint unsigned number;
+    logic [BLOCK_W-1:0] block;
+    bit raw;
+  } handed_t;
+  localparam int HANDED_DEPTH = 8;
+  handed_t handed[NUM_SOURCES][$];
+  longint unsigned handed_count[NUM_SOURCES];
+  bit lane_marker_seen[NUM_LANES];
+  bit offer_matched[NUM_LANES];
+  longint unsigned offer_number[NUM_LANES];
+  longint unsigned held_ahead = 0;
 
   // Lane states
   bit member[NUM_LANES];
@@ -178,6 +202,10 @@ module tb_bond_rx
       awaiting[k] = 1;
       recovery[k] = 1;
       notice_seen[k] = 0;
+      lane_marker_seen[k] = 0;
+      offer_matched[k] = 0;
+      offer_number[k] = 0;
+      handed_count[k] = 0;
       ind_open[k] = 0;
       ind_prbs[k] = 0;
       skew[k] = 0;
@@ -241,7 +269,9 @@ module tb_bond_rx
       if (i_rst_n && i_lane_valid[k] && !o_lane_ready[k] && offer_cycle[k] < oldest) begin
         oldest = offer_cycle[k];
       end
-      if (notices[k].size() != 0 && notices[k][0] < oldest) oldest = notices[k][0];
+      if (notices[k].size() != 0 && notices[k][0].reset_cycle < oldest) begin
+        oldest = notices[k][0].reset_cycle;
+      end
     end
     return oldest;
   endfunction
@@ -903,6 +933,9 @@ module tb_bond_rx
       recovery[k] = 1;
       pending[k].delete();
       notices[k].delete();
+      handed[k].delete();
+      lane_marker_seen[k] = 0;
+      offer_matched[k] = 0;
       have_take[k] = 0;
     end
     if (frame_open) cut_frames++;
@@ -917,15 +950,67 @@ module tb_bond_rx
     note($sformatf("restart %0d, %0d frames cut so far", restarts, cut_frames));
   endfunction
 
-  // Queue the oldest notice of a lane behind the blocks offered before it
+  // Find a new offer among the blocks that its instance handed over
+  // A raw block reaches its lane only in the recovery, scrambled there, so
+  // it is compared descrambled and only before the lane's first marker.
+  function automatic void match_offer(int lane);
+    logic [SCRAMBLER_W-1:0] state;
+    logic [63:0] payload;
+    bit found;
+    offer_matched[lane] = 0;
+    state = descrambler[lane];
+    payload = descramble(i_lane_block[lane][BLOCK_W-1:2], state);
+    foreach (handed[lane][i]) begin
+      if (handed[lane][i].raw) begin
+        found = !lane_marker_seen[lane] && i_lane_block[lane][1:0] == handed[lane][i].block[1:0] &&
+            payload == handed[lane][i].block[BLOCK_W-1:2];
+      end else begin
+        found = i_lane_block[lane] == handed[lane][i].block;
+      end
+      if (found) begin
+        offer_matched[lane] = 1;
+        offer_number[lane] = handed[lane][i].number;
+        repeat (i + 1) void'(handed[lane].pop_front());
+        return;
+      end
+    end
+  endfunction
+
+  // A block offered in a cycle goes ahead of a notice
+  function automatic bit ahead_of(notice_t item, longint unsigned offer, bit matched,
+                                  longint unsigned number);
+    return offer <= item.reset_cycle || (matched && number < item.handed_before);
+  endfunction
+
+  // A scrambled block handed over before the reset may still reach the lane
+  // In the recovery scrambled blocks are dropped, so none is awaited there.
+  function automatic bit held_before(int lane, notice_t item);
+    if (!lane_marker_seen[lane]) return 0;
+    foreach (handed[lane][i]) begin
+      if (!handed[lane][i].raw && handed[lane][i].number < item.handed_before) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The oldest notice of a lane can take its place now
+  function automatic bit notice_due(int lane);
+    if (i_lane_valid[lane] && !o_lane_ready[lane]) begin
+      return !ahead_of(notices[lane][0], offer_cycle[lane], offer_matched[lane],
+                       offer_number[lane]);
+    end
+    return !held_before(lane, notices[lane][0]);
+  endfunction
+
+  // Queue the oldest notice of a lane behind the blocks that go ahead of it
   // A notice falls after every block that the lane offered up to the first
-  // cycle of the reset and before every block that it first offers later.
+  // cycle of the reset and every block of the instance handed over before
+  // the reset, and before every other block.
   function automatic void place_notice(int lane);
     entry_t entry;
     entry.sync = 2'b00;
     entry.raw = '0;
     entry.payload = '0;
-    entry.offer_cycle = notices[lane].pop_front();
+    entry.offer_cycle = notices[lane].pop_front().reset_cycle;
     entry.arrive_cycle = cycle + longint'(skew[lane] * BLOCK_CYCLES);
     if (delay[lane].size() != 0 && delay[lane][$].arrive_cycle > entry.arrive_cycle) begin
       entry.arrive_cycle = delay[lane][$].arrive_cycle;
@@ -951,7 +1036,16 @@ module tb_bond_rx
 
       // Note the first cycle of every instance reset
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (!i_src_rst_n[s] && src_rst_prev[s]) notices[s].push_back(cycle);
+        if (!i_src_rst_n[s] && src_rst_prev[s]) notices[s].push_back('{cycle, handed_count[s]});
+      end
+
+      // Note the blocks that tgr_agg takes from the instances
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (i_src_rst_n[s] && i_src_valid[s] && i_src_ready[s]) begin
+          handed[s].push_back('{handed_count[s], i_src_block[s], i_src_raw[s]});
+          handed_count[s]++;
+          if (handed[s].size() > HANDED_DEPTH) void'(handed[s].pop_front());
+        end
       end
       for (int k = 0; k < NUM_LANES; k++) begin
         if (i_lane_valid[k] && have_take[k] && cycle - last_take[k] < BLOCK_CYCLES) begin
@@ -964,6 +1058,7 @@ module tb_bond_rx
           end
         end else if (i_lane_valid[k]) begin
           offer_cycle[k] = cycle;
+          match_offer(k);
         end
         if (i_lane_valid[k] && o_lane_ready[k]) begin
           entry.sync = i_lane_block[k][1:0];
@@ -978,9 +1073,12 @@ module tb_bond_rx
           end
           entry.notice = 0;
           entry.measure = measure;
-          while (notices[k].size() != 0 && notices[k][0] < entry.offer_cycle) begin
+          while (notices[k].size() != 0 &&
+                 !ahead_of(notices[k][0], entry.offer_cycle, offer_matched[k], offer_number[k])) begin
             place_notice(k);
           end
+          if (notices[k].size() != 0 && entry.offer_cycle > notices[k][0].reset_cycle) held_ahead++;
+          if (is_marker(entry.sync, entry.payload)) lane_marker_seen[k] = 1;
           delay[k].push_back(entry);
           blocks[k]++;
           have_take[k] = 1;
@@ -988,10 +1086,9 @@ module tb_bond_rx
         end
       end
 
-      // Place a notice once the lane holds no block offered before it
+      // Place a notice once no block that goes ahead of it can still come
       for (int k = 0; k < NUM_LANES; k++) begin
-        while (notices[k].size() != 0 &&
-               !(i_lane_valid[k] && !o_lane_ready[k] && offer_cycle[k] <= notices[k][0])) begin
+        while (notices[k].size() != 0 && notice_due(k)) begin
           place_notice(k);
         end
       end
@@ -1045,11 +1142,12 @@ module tb_bond_rx
     release_frames(64'hFFFF_FFFF_FFFF_FFFF);
     note($sformatf({"%0d restarts, %0d groups, %0d marker rounds (%0d last), %0d handover markers,",
                     " %0d frame rounds, %0d idle rounds, %0d PRBS rounds, %0d aborts, %0d cut,",
-                    " %0d discarded, %0d dropped outside a frame, %0d reset notices (%0d events cut),",
+                    " %0d discarded, %0d dropped outside a frame, %0d reset notices (%0d events cut,",
+                    " %0d blocks held ahead),",
                     " deepest alignment queue %0d, %0d errors"},
                    restarts, groups, marker_rounds, last_marker_rounds, handover_markers,
                    frame_rounds, idle_rounds, prbs_rounds, aborts, cut_frames, discarded,
-                   dropped_outside, reset_notices, reset_cuts, max_align, errors));
+                   dropped_outside, reset_notices, reset_cuts, held_ahead, max_align, errors));
   endfunction
 
 endmodule

@@ -13,4 +13,5 @@ dv/quad/tb_quad_apb.sv
 dv/quad/tb_quad_monitor.sv
 dv/quad/tb_quad_lane.sv
 dv/quad/tb_quad_raw_rx.sv
+dv/quad/tb_quad_probe.sv
 dv/quad/tb_quad.sv

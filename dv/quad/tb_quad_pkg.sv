@@ -101,6 +101,13 @@ package tb_quad_pkg;
     longint unsigned cycle;
   } take_t;
 
+  // Lane port of each chip instance toward tgr_agg, sampled by the probes
+  logic [INSTANCES-1:0] probe_valid = '0;
+  logic [INSTANCES-1:0] probe_ready = '0;
+  logic [INSTANCES-1:0][BLOCK_BITS-1:0] probe_block = '0;
+  logic [INSTANCES-1:0] probe_raw = '0;
+  string probe_paths[INSTANCES];
+
   // Lane expectations and the blocks kept for the round view
   bit lane_must_be_off[LANES];
   longint unsigned lane_last_markers[LANES];

@@ -1,14 +1,14 @@
 // Standalone instances
 
   // Each standalone tgr_top sees the inputs of its chip instance one cycle
-  // later. Its lane is taken in the cycle after the chip instance handed a
-  // block to lane k, which is the cycle that block shows on the lane, so both
-  // take the same blocks at the same points of their own histories.
+  // later. Its lane is taken in the cycle after tgr_agg took a scrambled
+  // block from the chip instance, so both take the same blocks at the same
+  // points of their own histories. The chip lane is compared separately with
+  // the blocks that tgr_agg took, in order and at the offer cycle due.
 
   bit ref_compare = 0;
   bit ref_raw_mode[INSTANCES];
   bit ref_raw_ready[INSTANCES];
-  bit ref_passing[INSTANCES];
   longint unsigned ref_compared[INSTANCES];
   longint unsigned ref_apb_compared = 0;
   longint unsigned ref_ready_compared = 0;
@@ -45,12 +45,33 @@
   logic [31:0] seen_prdata = '0;
   logic seen_pslverr = 0;
   logic [LANES-1:0] lane_held = '0;
+  logic [INSTANCES-1:0] chip_handed = '0;
+  logic [BLOCK_BITS-1:0] chip_handed_block[INSTANCES];
+
+  // Scrambled blocks that tgr_agg took from each chip instance and not yet sent
+  localparam int LANE_LATENCY = 2;
+  bit pass_on[LANES];
+  logic [SCRAMBLER_BITS-1:0] pass_history[LANES];
+  block_bits_t pass_q[LANES][$];
+  longint unsigned pass_cycle_q[LANES][$];
+  longint unsigned pass_offer[LANES];
+  bit pass_have_take[LANES];
+  longint unsigned pass_last_take[LANES];
+  longint unsigned pass_compared[LANES];
+  longint unsigned pass_late = 0;
 
   initial begin
     for (int k = 0; k < INSTANCES; k++) begin
       ref_raw_mode[k] = 0;
       ref_raw_ready[k] = 1;
       ref_compared[k] = 0;
+      chip_handed_block[k] = '0;
+      pass_on[k] = 0;
+      pass_history[k] = '1;
+      pass_offer[k] = 0;
+      pass_have_take[k] = 0;
+      pass_last_take[k] = 0;
+      pass_compared[k] = 0;
       ref_cg_valid[k] = '0;
       seen_cg_ready[k] = '0;
       foreach (ref_cg_record[k][p]) ref_cg_record[k][p] = '0;
@@ -82,14 +103,18 @@
     seen_prdata <= prdata;
     seen_pslverr <= pslverr;
     lane_held <= lane_valid & ~lane_ready;
+    for (int k = 0; k < INSTANCES; k++) begin
+      chip_handed[k] <= agg_rst_n && rst_n[k] && probe_valid[k] && probe_ready[k] && !probe_raw[k];
+      chip_handed_block[k] <= probe_block[k];
+    end
   end
 
-  // Take a standalone block when its chip twin handed one to the lane
+  // Take a standalone block when tgr_agg took a scrambled one from its chip twin
   always_comb begin
     for (int k = 0; k < INSTANCES; k++) begin
       ref_lane_raw_req[k] = ref_raw_mode[k];
       if (ref_raw_mode[k]) ref_lane_ready[k] = ref_raw_ready[k];
-      else ref_lane_ready[k] = ref_passing[k] && lane_valid[k] && !lane_held[k];
+      else ref_lane_ready[k] = chip_handed[k];
     end
   end
 
@@ -156,9 +181,67 @@
     );
   end
 
-  // Let the standalone lane follow from the handover marker of its chip lane
-  always_comb begin
-    for (int k = 0; k < INSTANCES; k++) ref_passing[k] = lane_last_markers[k] > 0;
+  // Chip lanes between a last marker and the next group carry the scrambled
+  // blocks of their instances unchanged
+  always @(posedge clk) begin
+    logic [SCRAMBLER_BITS-1:0] history;
+    logic [63:0] payload;
+    longint unsigned due;
+    for (int k = 0; k < INSTANCES; k++) begin
+      if (!agg_rst_n) begin
+        pass_on[k] = 0;
+        pass_history[k] = '1;
+        pass_have_take[k] = 0;
+        pass_q[k].delete();
+        pass_cycle_q[k].delete();
+        continue;
+      end
+      if (ref_compare && rst_n[k] && probe_valid[k] && probe_ready[k] && !probe_raw[k]) begin
+        pass_q[k].push_back(probe_block[k]);
+        pass_cycle_q[k].push_back(cycle);
+      end
+      if (lane_valid[k] && !lane_held[k]) pass_offer[k] = cycle;
+      if (!(lane_valid[k] && lane_ready[k])) continue;
+      history = pass_history[k];
+      payload = descramble(history, lane_block[k][65:2]);
+      pass_history[k] = history;
+      if (block_kind({payload, lane_block[k][1:0]}) == KIND_MARKER) begin
+        pass_on[k] = payload[tgr_agg_pkg::MARKER_LAST_BIT];
+      end else if (pass_on[k] && ref_compare) begin
+        if (pass_q[k].size() == 0) begin
+          check(0, $sformatf("lane %0d carries %017h, no block of instance %0d is due", k,
+                             lane_block[k], k));
+        end else begin
+          check(lane_block[k] == pass_q[k][0], $sformatf(
+                "lane %0d carries %017h, instance %0d handed over %017h", k, lane_block[k], k,
+                pass_q[k][0]));
+          due = pass_cycle_q[k][0] + LANE_LATENCY;
+          if (pass_have_take[k] && pass_last_take[k] + tgr_agg_pkg::BLOCK_CYCLES > due) begin
+            due = pass_last_take[k] + tgr_agg_pkg::BLOCK_CYCLES;
+          end
+          if (pass_offer[k] != due) begin
+            pass_late++;
+            if (pass_late <= 5) begin
+              info($sformatf("lane %0d: block taken from instance %0d in cycle %0d offered in cycle %0d, due in cycle %0d",
+                             k, k, pass_cycle_q[k][0], pass_offer[k], due));
+            end
+          end
+          void'(pass_q[k].pop_front());
+          void'(pass_cycle_q[k].pop_front());
+          pass_compared[k]++;
+        end
+      end
+      pass_have_take[k] = 1;
+      pass_last_take[k] = cycle;
+    end
+  end
+
+  // Every chip instance has a probe on its lane port
+  initial begin
+    @(negedge clk);
+    for (int k = 0; k < INSTANCES; k++) begin
+      check(probe_paths[k].len() != 0, $sformatf("no lane probe inside chip instance %0d", k));
+    end
   end
 
   // Compare the standalone instances with the chip
@@ -177,10 +260,10 @@
         end
         if (ref_lane_ready[k] && !ref_raw_mode[k]) begin
           ref_compared[k]++;
-          check(ref_lane_valid[k] && ref_lane_block[k] == lane_block[k], $sformatf(
-                "lane %0d carries %017h, the standalone instance offers %017h (valid %0d)",
+          check(ref_lane_valid[k] && ref_lane_block[k] == chip_handed_block[k], $sformatf(
+                "instance %0d handed %017h to tgr_agg, the standalone instance offers %017h (valid %0d)",
                 k,
-                lane_block[k],
+                chip_handed_block[k],
                 ref_lane_block[k],
                 ref_lane_valid[k]
                 ));

@@ -18,6 +18,10 @@
       .i_clk       (clk),
       .i_rst_n     (agg_rst_n),
       .i_src_rst_n (rst_n),
+      .i_src_valid (probe_valid),
+      .i_src_ready (probe_ready),
+      .i_src_block (probe_block),
+      .i_src_raw   (probe_raw),
       .i_lane_valid(lane_valid_seen),
       .i_lane_block(lane_block_packed),
       .o_lane_ready(lane_ready)

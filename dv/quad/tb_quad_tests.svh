@@ -114,10 +114,17 @@
                      ref_compared[k]));
       check(ref_compared[k] > 100, $sformatf("only %0d blocks compared on lane %0d",
                                              ref_compared[k], k));
+      info($sformatf("lane %0d: %0d blocks compared with those tgr_agg took from instance %0d", k,
+                     pass_compared[k], k));
+      check(pass_compared[k] > 100, $sformatf("only %0d lane blocks compared on lane %0d",
+                                              pass_compared[k], k));
       check_counters(k);
     end
     info($sformatf("%0d APB responses and %0d column-group ready vectors compared",
                    ref_apb_compared, ref_ready_compared));
+    check(pass_late == 0, $sformatf(
+          "%0d lane blocks not offered two cycles after tgr_agg took them or as soon as the lane register was free",
+          pass_late));
     check_agg_counters(1);
   endtask
 

@@ -1,0 +1,400 @@
+// Tests of the input stages
+
+  localparam int INPUT_STAGE_BLOCKS = 2;
+  localparam int FULL_CYCLES = 20;
+  localparam int STAGE_TIMEOUT = 3000;
+  localparam int TAKE_HISTORY = 16;
+
+  // Transfers at the source ports, newest last
+  typedef struct {
+    longint unsigned cycle;
+    logic [BLOCK_W-1:0] block;
+    logic [BLOCK_W-1:0] plain;
+    logic raw;
+  } transfer_t;
+
+  transfer_t stage_takes[NUM_SOURCES][$];
+  logic [NUM_SOURCES-1:0] level_before = '0;
+  longint unsigned refused_cycles[NUM_SOURCES] = '{0, 0, 0, 0};
+  longint unsigned rises_after_take = 0;
+  longint unsigned falls_after_take = 0;
+
+  // Lane blocks logged for a test, and payloads that must never reach a lane
+  bit lane_log_on[NUM_LANES] = '{0, 0, 0, 0};
+  logic [BLOCK_W-1:0] lane_log[NUM_LANES][$];
+  logic [SCRAMBLER_W-1:0] stage_state[NUM_LANES] = '{'1, '1, '1, '1};
+  bit forbidden[logic [63:0]];
+  longint unsigned forbidden_seen = 0;
+
+  always @(posedge clk) begin
+    transfer_t item;
+    logic [SCRAMBLER_W-1:0] state;
+    logic [63:0] payload;
+    logic [BLOCK_W-1:0] plain;
+
+    // Note every transfer and every level change right after one
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (agg_rst_n && src_rst_n[s] && src_raw[s] != level_before[s] &&
+          stage_takes[s].size() != 0 && stage_takes[s][$].cycle + 1 == cycle) begin
+        if (src_raw[s]) rises_after_take++;
+        else falls_after_take++;
+      end
+      level_before[s] = src_raw[s];
+      if (agg_rst_n && src_rst_n[s] && src_valid[s] && !src_ready[s]) refused_cycles[s]++;
+      else refused_cycles[s] = 0;
+      if (agg_rst_n && src_rst_n[s] && src_valid[s] && src_ready[s]) begin
+        item.cycle = cycle;
+        item.block = src_block[s];
+        item.plain = src_plain[s];
+        item.raw = src_raw[s];
+        stage_takes[s].push_back(item);
+        if (stage_takes[s].size() > TAKE_HISTORY) void'(stage_takes[s].pop_front());
+      end
+    end
+
+    // Descramble every lane block and look for dropped payloads
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (!agg_rst_n) begin
+        stage_state[k] = '1;
+      end else if (lane_valid[k] && lane_ready[k]) begin
+        state = stage_state[k];
+        payload = descramble(lane_block[k][BLOCK_W-1:2], state);
+        stage_state[k] = state;
+        plain = clear_source({payload, lane_block[k][1:0]});
+        if (forbidden.exists(plain[BLOCK_W-1:2])) begin
+          forbidden_seen++;
+          check(0, $sformatf("lane %0d carries %016h, a raw block dropped from an input stage",
+                             k, plain[BLOCK_W-1:2]));
+        end
+        if (lane_log_on[k]) lane_log[k].push_back(lane_block[k]);
+      end
+    end
+  end
+
+  // Wait until a source has been refused for a while
+  task automatic wait_refused(int source, string what);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while (refused_cycles[source] < FULL_CYCLES && cycle - start_cycle < STAGE_TIMEOUT) begin
+      @(negedge clk);
+    end
+    check(refused_cycles[source] >= FULL_CYCLES, $sformatf(
+          "%s: source %0d not refused within %0d cycles", what, source, STAGE_TIMEOUT));
+  endtask
+
+  // Wait until a source is inside a frame
+  task automatic wait_in_frame(int source);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while (!(source_ctl[source].current != null && source_ctl[source].current_index > 1) &&
+           cycle - start_cycle < STAGE_TIMEOUT) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Core reset of one source from the cycle after the next edge, or after
+  // the next edge with a transfer of that source
+  task automatic source_reset_after_edge(int source, int length, bit after_transfer);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    forever begin
+      @(posedge clk);
+      if (!after_transfer || (src_valid[source] && src_ready[source])) break;
+      if (cycle - start_cycle > STAGE_TIMEOUT) begin
+        check(0, $sformatf("source %0d: no transfer within %0d cycles", source, STAGE_TIMEOUT));
+        break;
+      end
+    end
+    src_rst_n[source] <= 0;
+    fork
+      begin
+        repeat (length) @(posedge clk);
+        src_rst_n[source] <= 1;
+      end
+    join_none
+  endtask
+
+  // Scrambled blocks in the stages at an instance reset in independent mode
+  task automatic test_stage_reset_independent();
+    /* verilator no_inline_task */
+    int source;
+    int length;
+    int trailers;
+    int full_rounds;
+    logic [BLOCK_W-1:0] held[$];
+    logic [BLOCK_W-1:0] first_after;
+    longint unsigned start_cycle;
+    bit stalled;
+    u_rx.stall_percent = 0;
+    exact_check = 1;
+    source_setup(0, 8, 40, 10);
+    start(0, 0, 1);
+    wait_cycles(2000);
+    trailers = 0;
+    full_rounds = 0;
+    first_after = {reset_idle_wire(), SYNC_CTRL};
+    for (int round = 0; round < 16; round++) begin
+      source = round % NUM_SOURCES;
+      stalled = round % 2 == 0;
+      length = int'($urandom_range(1, 8));
+      wait_in_frame(source);
+
+      // Fill both stages behind a stalled lane, or reset just after a transfer
+      if (stalled) begin
+        u_rx.force_stall[source] = 1;
+        wait_refused(source, "independent reset");
+      end
+      if (stalled) info($sformatf("core reset of source %0d for %0d cycles, lane stalled", source,
+                                  length));
+      else info($sformatf("core reset of source %0d for %0d cycles after a transfer", source,
+                          length));
+      source_reset_after_edge(source, length, !stalled);
+
+      // Blocks taken before the reset and not yet taken by the serializer
+      @(negedge clk);
+      held = exact_q[source];
+      lane_log[source].delete();
+      lane_log_on[source] = 1;
+      foreach (held[i]) begin
+        transfer_t item;
+        item = stage_takes[source][stage_takes[source].size() - held.size() + i];
+        if (item.plain[1:0] == SYNC_CTRL && item.plain[9:2] == BT_TRAILER) trailers++;
+      end
+      if (stalled) begin
+        full_rounds++;
+        check(held.size() == INPUT_STAGE_BLOCKS + 1, $sformatf(
+              "source %0d: %0d blocks held behind the stalled lane at the reset, expected %0d",
+              source, held.size(), INPUT_STAGE_BLOCKS + 1));
+      end else begin
+        check(held.size() >= 1, $sformatf(
+              "source %0d: no block held at a reset in the cycle after a transfer", source));
+      end
+      wait_cycles(length + int'($urandom_range(0, 20)));
+      u_rx.force_stall[source] = 0;
+
+      // The held blocks, in order, then the first idle after the reset
+      start_cycle = cycle;
+      while (lane_log[source].size() < held.size() + 1 && cycle - start_cycle < STAGE_TIMEOUT) begin
+        @(negedge clk);
+      end
+      lane_log_on[source] = 0;
+      check(lane_log[source].size() >= held.size() + 1, $sformatf(
+            "source %0d: lane took %0d blocks after the reset, expected at least %0d", source,
+            lane_log[source].size(), held.size() + 1));
+      foreach (held[i]) begin
+        if (i >= lane_log[source].size()) break;
+        check(lane_log[source][i] == held[i], $sformatf(
+              "source %0d: lane block %0d after the reset is %b/%016h, the stage held %b/%016h",
+              source, i, lane_log[source][i][1:0], lane_log[source][i][BLOCK_W-1:2], held[i][1:0],
+              held[i][BLOCK_W-1:2]));
+      end
+      if (lane_log[source].size() > held.size()) begin
+        check(lane_log[source][held.size()] == first_after, $sformatf(
+              "source %0d: lane block after the %0d held ones is %b/%016h, not the first idle after the reset",
+              source, held.size(), lane_log[source][held.size()][1:0],
+              lane_log[source][held.size()][BLOCK_W-1:2]));
+      end
+      wait_cycles(int'($urandom_range(200, 600)));
+    end
+    drain("independent resets with held blocks");
+    info($sformatf("%0d resets with full stages, %0d trailers among the held blocks, %0d blocks held ahead of a notice",
+                   full_rounds, trailers, u_rx.held_ahead));
+    check(u_rx.held_ahead >= 16, $sformatf("only %0d blocks sent ahead of a reset notice",
+                                           u_rx.held_ahead));
+    check(u_rx.reset_cuts >= 8, $sformatf("only %0d events cut on their lanes", u_rx.reset_cuts));
+    check_counters("agg_stage_reset_independent");
+  endtask
+
+  // Raw blocks in a full input stage at an instance reset in bonded mode
+  task automatic test_stage_reset_bonded();
+    /* verilator no_inline_task */
+    int source;
+    int lanes;
+    int dropped;
+    longint unsigned aborts_before;
+    longint unsigned aborted_resets;
+    logic [31:0] value;
+    u_rx.stall_percent = 0;
+    source_setup(0, 20, 60, 5);
+    start(1, 4, 1);
+    reg_write(AGG_REG_COUNTER_CLEAR, 1);
+    counters_cleared(cycle);
+    wait_cycles(1000);
+    dropped = 0;
+    aborted_resets = 0;
+    lanes = 4;
+    for (int round = 0; round < 12; round++) begin
+      if (round % 4 == 0 && round != 0) begin
+        lanes = lanes == 4 ? 1 : lanes * 2;
+        set_mode(1, lanes);
+        wait_mode(1, lanes);
+      end
+      wait_cycles(int'($urandom_range(50, 400)));
+
+      // Stall every lane until all four sources are refused
+      u_rx.force_stall = '1;
+      for (int s = 0; s < NUM_SOURCES; s++) wait_refused(s, "bonded reset");
+      source = int'($urandom_range(0, NUM_SOURCES - 1));
+      for (int i = 0; i < INPUT_STAGE_BLOCKS; i++) begin
+        transfer_t item;
+        item = stage_takes[source][stage_takes[source].size()-1-i];
+        check(item.raw, $sformatf("source %0d: scrambled block in a full stage while bonded",
+                                  source));
+        forbidden[item.block[BLOCK_W-1:2]] = 1;
+        dropped++;
+      end
+      aborts_before = u_rx.aborts_by_reason[ABORT_SOURCE_RESET];
+      pulse_src_reset(source, int'($urandom_range(1, 6)));
+      wait_cycles(int'($urandom_range(0, 20)));
+      u_rx.force_stall = '0;
+      wait_cycles(int'($urandom_range(800, 1500)));
+      if (u_rx.aborts_by_reason[ABORT_SOURCE_RESET] != aborts_before) aborted_resets++;
+    end
+    drain("bonded resets with full stages");
+    info($sformatf("%0d raw blocks dropped from full stages, %0d of 12 resets closed a frame with an abort",
+                   dropped, aborted_resets));
+    check(forbidden_seen == 0, $sformatf("%0d dropped blocks reached a lane", forbidden_seen));
+    check(aborted_resets >= 1, "no reset closed a started frame with an abort");
+    check(u_rx.aborts_by_reason[ABORT_PROTOCOL] == 0, $sformatf(
+          "%0d aborts with reason 1 after the resets", u_rx.aborts_by_reason[ABORT_PROTOCOL]));
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      reg_read(AGG_REG_PROTO_ERRORS0 + 12'(4 * s), value);
+      check(value == 0, $sformatf("PROTO_ERRORS%0d reads %0d after the resets, expected 0", s,
+                                  value));
+    end
+    check_counters("agg_stage_reset_bonded");
+  endtask
+
+  // Ready toward the instance
+  task automatic test_stage_ready();
+    /* verilator no_inline_task */
+    int source;
+    int held_count;
+    longint unsigned others_before;
+    longint unsigned others_after;
+    int cases[3];
+    u_rx.stall_percent = 0;
+    exact_check = 1;
+    source_setup(0, 0, 12, 20);
+    start(0, 0, 1);
+    wait_cycles(1000);
+
+    // A stalled lane holds its block, and the stage two more
+    for (int round = 0; round < 8; round++) begin
+      source = round % NUM_SOURCES;
+      wait_cycles(int'($urandom_range(0, 60)));
+      others_before = 0;
+      for (int k = 0; k < NUM_LANES; k++) if (k != source) others_before += u_rx.blocks[k];
+      u_rx.force_stall[source] = 1;
+      wait_refused(source, "stalled lane");
+      held_count = exact_q[source].size();
+      wait_cycles(200);
+      check(exact_q[source].size() == held_count, $sformatf(
+            "source %0d: %0d more blocks taken while the stage was full", source,
+            exact_q[source].size() - held_count));
+      check(held_count == INPUT_STAGE_BLOCKS + 1, $sformatf(
+            "source %0d: %0d blocks taken and not sent behind a stalled lane, expected %0d",
+            source, held_count, INPUT_STAGE_BLOCKS + 1));
+      check(refused_cycles[source] >= 200, $sformatf(
+            "source %0d: ready rose while the lane was stalled", source));
+      others_after = 0;
+      for (int k = 0; k < NUM_LANES; k++) if (k != source) others_after += u_rx.blocks[k];
+      check(others_after >= others_before + 60, $sformatf(
+            "lanes other than %0d took only %0d blocks while it was stalled", source,
+            others_after - others_before));
+      u_rx.force_stall[source] = 0;
+      wait_cycles(100);
+      check(exact_q[source].size() <= 2, $sformatf(
+            "source %0d: %0d blocks still unsent 100 cycles after the stall", source,
+            exact_q[source].size()));
+    end
+
+    // A block offered in the first cycle after a core reset of tgr_agg
+    // Cases: scrambled sources, raw sources toward bonded mode, raw sources
+    // toward independent mode.
+    cases = '{0, 0, 0};
+    for (int round = 0; round < 6; round++) begin
+      bit bonded_before;
+      bit bonded_after;
+      bonded_before = round % 3 != 0;
+      bonded_after = round % 3 == 1;
+      if (bonded_before) begin
+        set_mode(1, 2);
+        wait_mode(1, 2);
+      end else begin
+        set_mode(0, 0);
+        wait_mode(0, 0);
+      end
+      wait_cycles(int'($urandom_range(100, 400)));
+      @(posedge clk);
+      agg_rst_n <= 0;
+      @(negedge clk);
+      set_mode(bonded_after, bonded_after ? 2 : 0);
+      repeat (int'($urandom_range(6, 12))) @(posedge clk);
+      agg_rst_n <= 1;
+      @(posedge clk);
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        string kind;
+        if (!src_valid[s]) continue;
+        kind = "scrambled";
+        if (src_raw[s] && bonded_after) kind = "raw toward bonded";
+        if (src_raw[s] && !bonded_after) kind = "raw toward independent";
+        if (!src_raw[s]) cases[0]++;
+        else if (bonded_after) cases[1]++;
+        else cases[2]++;
+        check(src_ready[s], $sformatf(
+              "source %0d: %s block not taken in the first cycle after the core reset of tgr_agg",
+              s, kind));
+      end
+      wait_mode(bonded_after, bonded_after ? 2 : 0);
+      wait_cycles(500);
+    end
+    info($sformatf("first cycle after a core reset: %0d scrambled, %0d raw toward bonded, %0d raw toward independent blocks offered",
+                   cases[0], cases[1], cases[2]));
+    foreach (cases[i]) check(cases[i] >= 2, $sformatf("case %0d of the first cycle offered only %0d times",
+                                                     i, cases[i]));
+    set_mode(0, 0);
+    wait_mode(0, 0);
+    drain("stage ready");
+    check_counters("agg_stage_ready", 0);
+  endtask
+
+  // Enter and Leave with the last block of a level still in the stage
+  task automatic test_stage_mode_change();
+    /* verilator no_inline_task */
+    int lanes;
+    u_rx.stall_percent = 0;
+    exact_check = 1;
+    source_setup(0, 0, 6, 20);
+    for (int s = 0; s < NUM_SOURCES; s++) source_ctl[s].req_delay_max = 0;
+    start(0, 0, 1);
+    wait_cycles(1000);
+    for (int i = 0; i < 16; i++) begin
+      bit enter;
+      enter = i % 2 == 0;
+      lanes = enter ? random_lanes() : 0;
+
+      // Hold the lanes so that each source waits on a block when the request changes
+      u_rx.force_stall = '1;
+      wait_cycles(int'($urandom_range(20, 40)));
+      set_mode(enter, lanes);
+      wait_raw_req(enter);
+      wait_cycles(int'($urandom_range(0, 3)));
+      u_rx.force_stall = '0;
+      wait_mode(enter, lanes);
+      wait_cycles(int'($urandom_range(200, 800)));
+    end
+    set_mode(0, 0);
+    wait_mode(0, 0);
+    drain("mode changes with staged blocks");
+    info($sformatf("levels changed in the cycle after a transfer: %0d rises, %0d falls; %0d group starts checked for unsent scrambled blocks",
+                   rises_after_take, falls_after_take, exact_group_checks));
+    check(rises_after_take >= 8, $sformatf("only %0d rises right after a transfer",
+                                           rises_after_take));
+    check(falls_after_take >= 8, $sformatf("only %0d falls right after a transfer",
+                                           falls_after_take));
+    check(exact_group_checks >= 8, $sformatf("only %0d group starts checked",
+                                             exact_group_checks));
+    check(exact_blocks > 1000, $sformatf("only %0d lane blocks compared", exact_blocks));
+    check_counters("agg_stage_mode_change");
+  endtask

@@ -48,8 +48,17 @@ earlier block.
 
 The receiver learns of every instance reset from `i_src_rst_n` and places the
 notice in the lane order as the specification says: after every block that
-the lane offered up to the first cycle of the reset, and before every block
-that it first offers later. On an independent lane the notice closes an open
+the lane offered up to the first cycle of the reset and every block of the
+instance that `tgr_agg` took before the reset, and before every other block.
+To tell these blocks apart, the receiver also watches the source ports. It
+keeps the last eight blocks taken from each instance and looks up every new
+offer of lane `k` among those of instance `k`, by its wire value, or, before
+the lane's first marker, by its descrambled payload (a raw block scrambled
+by the lane in the recovery). An offer found among the blocks taken before
+the reset goes ahead of the notice. The notice takes its place as soon as
+the lane offers a block that goes after it, or when the lane holds no block
+and no scrambled block taken before the reset is left to come. In the
+recovery scrambled blocks are dropped, so none is awaited there. On an independent lane the notice closes an open
 event as cut, which is handed on in `frames` with `cut` set, and the lane
 then awaits resynchronization, so the first idle of the instance, scrambled
 from all ones, is discarded. A lane that has shown no marker since the last
@@ -63,6 +72,9 @@ is dropped.
 | `i_clk` | in | 1 | clock |
 | `i_rst_n` | in | 1 | core reset of `tgr_agg`; the receiver restarts in its first cycle |
 | `i_src_rst_n` | in | 4 | core resets of the instances, one notice per falling edge |
+| `i_src_valid`, `i_src_ready` | in | 4 | source transfers of `tgr_agg`, one bit per instance |
+| `i_src_block` | in | 4 x 66 | packed array of the blocks at the source ports |
+| `i_src_raw` | in | 4 | levels `o_lane_raw` of the instances |
 | `i_lane_valid` | in | 4 | block offered on each lane |
 | `i_lane_block` | in | 4 x 66 | packed array of blocks, bit 0 sent first |
 | `o_lane_ready` | out | 4 | serializer takes the block, driven at the falling edge |
@@ -76,6 +88,10 @@ tb_bond_rx #(.NAME("rx")) u_rx (
     .i_clk       (clk),
     .i_rst_n     (agg_rst_n),
     .i_src_rst_n (rst_n),
+    .i_src_valid (src_valid),
+    .i_src_ready (src_ready),
+    .i_src_block (src_block),
+    .i_src_raw   (src_raw),
     .i_lane_valid(lane_valid),
     .i_lane_block(lane_block),
     .o_lane_ready(lane_ready)
@@ -110,6 +126,7 @@ You set these variables by hierarchical reference.
 | `frame_rounds`, `idle_rounds`, `prbs_rounds`, `slots`, `frame_slots` | bonded rounds and their slots |
 | `cut_frames`, `discarded`, `dropped_outside` | frames cut at a restart or reset, blocks discarded while awaiting resynchronization, blocks outside an event |
 | `reset_notices`, `reset_cuts` | notices of instance resets, and events they cut on independent lanes |
+| `held_ahead` | blocks taken before an instance reset and offered after its first cycle, placed ahead of its notice |
 | `after_notice[kind]` | what followed a notice on an independent lane: a block, a marker with last clear or set, or a restart (`notice_next_e`) |
 | `errors` | rule violations, each also reported through `tb_pkg::check` |
 | `report()` | prints a summary line |
@@ -119,6 +136,14 @@ It checks that lanes above the group offer nothing while bonded, that a lane
 coming on in a resize sends an idle in the last marker round of the old
 group, and that the first block of every lane after a core reset is the idle
 scrambled from all ones.
+
+Tests that set `exact_check` also compare the independent lanes bit for bit.
+Every lane block between a last marker (a handover marker included) and the
+next marker with last clear must be the next scrambled block taken from the
+instance of that lane. It is due two cycles after it was taken, or six
+cycles after the previous block on the lane was taken if that is later, and
+blocks offered in another cycle are counted in `exact_late`. When a lane
+joins a group, no scrambled block of any instance may be left unsent.
 
 The receiver reports an error for a block offered too soon or changed before
 it was taken, a round whose blocks were offered in different cycles, a marker
@@ -141,6 +166,10 @@ test.
 |---|---|
 | `agg_bonded` | N = 1, 2 and 4 with START_LEVEL 8, 1 and 32, AM_PERIOD 1024, 16 and 100, frames of up to 47 blocks, lane stalls and skew: every frame once, in source order, unchanged but for the source field, never interleaved; FRAMES, ABORTS and MARKER_ROUNDS |
 | `agg_independent` | four independent lanes after the recovery: every lane block after the handover marker equal to the next scrambled block taken from its instance, frames sent raw during the recovery delivered on their lanes |
+| `agg_stage_reset_independent` | 16 instance resets in independent mode, half of them with the lane stalled until the source is refused, half in the cycle after a transfer: three blocks held behind a stalled lane, the held blocks next on the lane unchanged and in order, then the idle scrambled from all ones, and every event whose trailer was held delivered whole |
+| `agg_stage_reset_bonded` | 12 instance resets at N = 4, 1 and 2 with every lane stalled until all four sources are refused: the two raw blocks last taken from the reset source never reach a lane, an abort with reason 2 or no trace for its frame, no abort with reason 1 and PROTO_ERRORS 0 afterwards, every frame of the other sources delivered |
+| `agg_stage_ready` | one independent lane stalled at a time: three blocks taken and unsent, ready low for 200 cycles, the other lanes running on and the held blocks sent unchanged; a block offered in the first cycle after a core reset of `tgr_agg` taken, for scrambled sources and raw sources toward bonded and toward independent mode |
+| `agg_stage_mode_change` | 8 Enter and 8 Leave steps, each requested while every lane is stalled, so that most levels change in the cycle after a transfer: no scrambled block unsent when a lane joins a group, every lane block between a last marker and the next group equal to the next scrambled block of its instance, every frame on the path of its level |
 | `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
 | `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
 | `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset, and every event cut on an independent lane equal to the start of the frame that the source was sending |
@@ -176,10 +205,10 @@ rule.
 ## Known issues
 
 None in the tests above. `agg_independent_latency` (`agg_independent` with
-`+check_latency`) checks that every block of an instance reaches its
-independent lane in the cycle after the design took it, and `agg_reset_count`
-checks that a protocol error taken in the last cycle before a core reset of
-`tgr_agg` is counted. Both pass on seeds 1 to 10.
+`+check_latency`) fails when `exact_late` is not zero, that is when a block
+of an instance is offered on its lane in another cycle than the one due
+(see above), and `agg_reset_count` checks that a protocol error taken in the
+last cycle before a core reset of `tgr_agg` is counted. SEEDS_PLACEHOLDER
 
 ## Not covered
 
