@@ -18,6 +18,7 @@ module tb_agg;
   localparam int MODE_TIMEOUT = 20000;
   localparam int DRAIN_TIMEOUT = 60000;
   localparam int INDEPENDENT_LATENCY = 2;
+  localparam int INPUT_STAGE_BLOCKS = 2;
 
   // Clock and resets
   logic clk = 0;
@@ -176,6 +177,7 @@ module tb_agg;
   longint unsigned exact_cycle_q[NUM_LANES][$];
   longint unsigned exact_blocks = 0;
   longint unsigned exact_late = 0;
+  longint unsigned exact_on_time = 0;
   longint unsigned exact_latency_max = 0;
   longint unsigned exact_latency_min = 64'hFFFF_FFFF;
   longint unsigned exact_group_checks = 0;
@@ -557,6 +559,7 @@ module tb_agg;
       exact_latency_min = lane_offer[k] - taken_cycle;
     end
     due = taken_cycle + INDEPENDENT_LATENCY;
+    if (lane_offer[k] == due) exact_on_time++;
     if (lane_have_take[k] && lane_last_take[k] + BLOCK_CYCLES > due) begin
       due = lane_last_take[k] + BLOCK_CYCLES;
     end

@@ -1,6 +1,5 @@
 // Tests of the input stages
 
-  localparam int INPUT_STAGE_BLOCKS = 2;
   localparam int FULL_CYCLES = 20;
   localparam int STAGE_TIMEOUT = 3000;
   localparam int TAKE_HISTORY = 16;
@@ -25,6 +24,7 @@
   logic [SCRAMBLER_W-1:0] stage_state[NUM_LANES] = '{'1, '1, '1, '1};
   bit forbidden[logic [63:0]];
   longint unsigned forbidden_seen = 0;
+  int last_header_source = 0;
 
   always @(posedge clk) begin
     transfer_t item;
@@ -61,6 +61,9 @@
         payload = descramble(lane_block[k][BLOCK_W-1:2], state);
         stage_state[k] = state;
         plain = clear_source({payload, lane_block[k][1:0]});
+        if (lane_block[k][1:0] == SYNC_CTRL && payload[7:0] == BT_HEADER) begin
+          last_header_source = int'(payload[HEADER_SOURCE_LSB+:SOURCE_W]);
+        end
         if (forbidden.exists(plain[BLOCK_W-1:2])) begin
           forbidden_seen++;
           check(0, $sformatf("lane %0d carries %016h, a raw block dropped from an input stage",
@@ -92,14 +95,37 @@
     end
   endtask
 
-  // Core reset of one source from the cycle after the next edge, or after
-  // the next edge with a transfer of that source
-  task automatic source_reset_after_edge(int source, int length, bit after_transfer);
+  // Wait for the edge at which a trailer of a source is taken
+  task automatic wait_trailer_taken(int source);
     longint unsigned start_cycle;
     start_cycle = cycle;
     forever begin
       @(posedge clk);
-      if (!after_transfer || (src_valid[source] && src_ready[source])) break;
+      if (src_valid[source] && src_ready[source] && is_trailer(src_plain[source])) break;
+      if (cycle - start_cycle > STAGE_TIMEOUT) begin
+        check(0, $sformatf("source %0d: no trailer taken within %0d cycles", source,
+                           STAGE_TIMEOUT));
+        break;
+      end
+    end
+  endtask
+
+  function automatic bit is_trailer(logic [BLOCK_W-1:0] block);
+    return block[1:0] == SYNC_CTRL && block[9:2] == BT_TRAILER;
+  endfunction
+
+  // Core reset of one source from the cycle after the next edge, or after
+  // the next edge with a transfer of that source, of a trailer if asked
+  task automatic source_reset_after_edge(int source, int length, bit after_transfer,
+                                         bit trailer = 0);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    forever begin
+      @(posedge clk);
+      if (!after_transfer) break;
+      if (src_valid[source] && src_ready[source] && (!trailer || is_trailer(src_plain[source]))) begin
+        break;
+      end
       if (cycle - start_cycle > STAGE_TIMEOUT) begin
         check(0, $sformatf("source %0d: no transfer within %0d cycles", source, STAGE_TIMEOUT));
         break;
@@ -119,6 +145,7 @@
     /* verilator no_inline_task */
     int source;
     int length;
+    bit aim_trailer;
     int trailers;
     int full_rounds;
     logic [BLOCK_W-1:0] held[$];
@@ -136,11 +163,13 @@
     for (int round = 0; round < 16; round++) begin
       source = round % NUM_SOURCES;
       stalled = round % 2 == 0;
+      aim_trailer = round % 4 >= 2;
       length = int'($urandom_range(1, 8));
       wait_in_frame(source);
 
       // Fill both stages behind a stalled lane, or reset just after a transfer
       if (stalled) begin
+        if (aim_trailer) wait_trailer_taken(source);
         u_rx.force_stall[source] = 1;
         wait_refused(source, "independent reset");
       end
@@ -148,7 +177,7 @@
                                   length));
       else info($sformatf("core reset of source %0d for %0d cycles after a transfer", source,
                           length));
-      source_reset_after_edge(source, length, !stalled);
+      source_reset_after_edge(source, length, !stalled, aim_trailer);
 
       // Blocks taken before the reset and not yet taken by the serializer
       @(negedge clk);
@@ -202,6 +231,7 @@
     check(u_rx.held_ahead >= 16, $sformatf("only %0d blocks sent ahead of a reset notice",
                                            u_rx.held_ahead));
     check(u_rx.reset_cuts >= 8, $sformatf("only %0d events cut on their lanes", u_rx.reset_cuts));
+    check(trailers >= 4, $sformatf("only %0d trailers among the held blocks", trailers));
     check_counters("agg_stage_reset_independent");
   endtask
 
@@ -216,9 +246,10 @@
     logic [31:0] value;
     u_rx.stall_percent = 0;
     source_setup(0, 20, 60, 5);
-    start(1, 4, 1);
+    start(1, 4);
     reg_write(AGG_REG_COUNTER_CLEAR, 1);
     counters_cleared(cycle);
+    traffic(1);
     wait_cycles(1000);
     dropped = 0;
     aborted_resets = 0;
@@ -234,7 +265,8 @@
       // Stall every lane until all four sources are refused
       u_rx.force_stall = '1;
       for (int s = 0; s < NUM_SOURCES; s++) wait_refused(s, "bonded reset");
-      source = int'($urandom_range(0, NUM_SOURCES - 1));
+      // The source of the frame on the lanes, or any source
+      source = round % 2 == 0 ? last_header_source : int'($urandom_range(0, NUM_SOURCES - 1));
       for (int i = 0; i < INPUT_STAGE_BLOCKS; i++) begin
         transfer_t item;
         item = stage_takes[source][stage_takes[source].size()-1-i];

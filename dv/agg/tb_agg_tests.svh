@@ -47,13 +47,13 @@
     drain("independent lanes");
     for (int k = 0; k < NUM_LANES; k++) begin
       check(exact_on[k], $sformatf("lane %0d: no handover marker seen", k));
-      check(exact_q[k].size() <= 2, $sformatf("lane %0d: %0d blocks of instance %0d never sent",
-                                              k, exact_q[k].size(), k));
+      check(exact_q[k].size() <= INPUT_STAGE_BLOCKS + 1, $sformatf(
+            "lane %0d: %0d blocks of instance %0d never sent", k, exact_q[k].size(), k));
     end
 
     // Input stage and lane register between the instance and the lane
-    info($sformatf("%0d of %0d instance blocks offered off the cycle due, %0d to %0d cycles after they were taken",
-                   exact_late, exact_blocks, exact_latency_min, exact_latency_max));
+    info($sformatf("%0d of %0d instance blocks offered off the cycle due, %0d two cycles after they were taken, %0d to %0d cycles after",
+                   exact_late, exact_blocks, exact_on_time, exact_latency_min, exact_latency_max));
     if ($test$plusargs("check_latency")) check(exact_late == 0, $sformatf(
           "%0d of %0d instance blocks not offered two cycles after they were taken or as soon as the lane register was free",
           exact_late, exact_blocks));

@@ -113,6 +113,7 @@ module tb_bond_rx
   bit offer_matched[NUM_LANES];
   longint unsigned offer_number[NUM_LANES];
   longint unsigned held_ahead = 0;
+  longint unsigned last_offer_taken[NUM_LANES];
 
   // Lane states
   bit member[NUM_LANES];
@@ -205,6 +206,7 @@ module tb_bond_rx
       lane_marker_seen[k] = 0;
       offer_matched[k] = 0;
       offer_number[k] = 0;
+      last_offer_taken[k] = 0;
       handed_count[k] = 0;
       ind_open[k] = 0;
       ind_prbs[k] = 0;
@@ -1011,6 +1013,11 @@ module tb_bond_rx
     entry.raw = '0;
     entry.payload = '0;
     entry.offer_cycle = notices[lane].pop_front().reset_cycle;
+
+    // Order a cut event after the held blocks that went ahead of the notice
+    if (have_take[lane] && last_offer_taken[lane] > entry.offer_cycle) begin
+      entry.offer_cycle = last_offer_taken[lane];
+    end
     entry.arrive_cycle = cycle + longint'(skew[lane] * BLOCK_CYCLES);
     if (delay[lane].size() != 0 && delay[lane][$].arrive_cycle > entry.arrive_cycle) begin
       entry.arrive_cycle = delay[lane][$].arrive_cycle;
@@ -1080,6 +1087,7 @@ module tb_bond_rx
           if (notices[k].size() != 0 && entry.offer_cycle > notices[k][0].reset_cycle) held_ahead++;
           if (is_marker(entry.sync, entry.payload)) lane_marker_seen[k] = 1;
           delay[k].push_back(entry);
+          last_offer_taken[k] = entry.offer_cycle;
           blocks[k]++;
           have_take[k] = 1;
           last_take[k] = cycle;

@@ -166,8 +166,8 @@ test.
 |---|---|
 | `agg_bonded` | N = 1, 2 and 4 with START_LEVEL 8, 1 and 32, AM_PERIOD 1024, 16 and 100, frames of up to 47 blocks, lane stalls and skew: every frame once, in source order, unchanged but for the source field, never interleaved; FRAMES, ABORTS and MARKER_ROUNDS |
 | `agg_independent` | four independent lanes after the recovery: every lane block after the handover marker equal to the next scrambled block taken from its instance, frames sent raw during the recovery delivered on their lanes |
-| `agg_stage_reset_independent` | 16 instance resets in independent mode, half of them with the lane stalled until the source is refused, half in the cycle after a transfer: three blocks held behind a stalled lane, the held blocks next on the lane unchanged and in order, then the idle scrambled from all ones, and every event whose trailer was held delivered whole |
-| `agg_stage_reset_bonded` | 12 instance resets at N = 4, 1 and 2 with every lane stalled until all four sources are refused: the two raw blocks last taken from the reset source never reach a lane, an abort with reason 2 or no trace for its frame, no abort with reason 1 and PROTO_ERRORS 0 afterwards, every frame of the other sources delivered |
+| `agg_stage_reset_independent` | 16 instance resets in independent mode, half of them with the lane stalled until the source is refused, half in the cycle after a transfer, and half of each with a trailer just taken: three blocks held behind a stalled lane, the held blocks next on the lane unchanged and in order, then the idle scrambled from all ones, and every event whose trailer was held delivered whole |
+| `agg_stage_reset_bonded` | 12 instance resets at N = 4, 1 and 2 with every lane stalled until all four sources are refused, half of them of the source whose header was taken last: the two raw blocks last taken from the reset source never reach a lane, an abort with reason 2 or no trace for its frame, no abort with reason 1 and PROTO_ERRORS 0 afterwards, every frame of the other sources delivered |
 | `agg_stage_ready` | one independent lane stalled at a time: three blocks taken and unsent, ready low for 200 cycles, the other lanes running on and the held blocks sent unchanged; a block offered in the first cycle after a core reset of `tgr_agg` taken, for scrambled sources and raw sources toward bonded and toward independent mode |
 | `agg_stage_mode_change` | 8 Enter and 8 Leave steps, each requested while every lane is stalled, so that most levels change in the cycle after a transfer: no scrambled block unsent when a lane joins a group, every lane block between a last marker and the next group equal to the next scrambled block of its instance, every frame on the path of its level |
 | `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
