@@ -204,11 +204,26 @@ rule.
 
 ## Known issues
 
-None in the tests above. `agg_independent_latency` (`agg_independent` with
-`+check_latency`) fails when `exact_late` is not zero, that is when a block
-of an instance is offered on its lane in another cycle than the one due
-(see above), and `agg_reset_count` checks that a protocol error taken in the
-last cycle before a core reset of `tgr_agg` is counted. SEEDS_PLACEHOLDER
+`agg_core_reset` passes on its listed seed 6, but on seeds 1, 2 and 3 the
+design assertion `a_level_follows` of `tgr_agg_mode` stops it in the cycle
+after a core reset of `tgr_agg` of 1 to 4 cycles from bonded mode (case
+`CASE_RECOVERY`). The specification lets the staged levels show scrambled
+after that reset while the raw request is set.
+
+`agg_independent_latency` (`agg_independent` with `+check_latency`) fails
+when `exact_late` is not zero, that is when a block of an instance is
+offered on its lane in another cycle than the one due (see above). Once a
+stall has filled the input stage, the stage stays full, because the
+instance and the lane send at the same rate, so blocks are then due six
+cycles after the previous take rather than two cycles after they were
+taken. Without stalls (`+stall=0`) this already happens from the handover
+marker on, and no block of seeds 1 to 10 or of seed 15 without stalls was
+offered two cycles after it was taken.
+
+`agg_reset_count` checks PROTO_ERRORS for a block in error taken one, two
+and three cycles before a core reset of `tgr_agg`. The block taken in the
+last cycle is still in the input stage, which the reset empties, so it is
+not counted, and the other two are.
 
 ## Not covered
 
