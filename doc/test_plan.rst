@@ -1448,6 +1448,8 @@ quad_agg_reset                 core reset of ``tgr_agg`` in every phase of both
 quad_instance_reset            core reset of each instance alone in mid-frame
 quad_cut_header                event cut on an independent lane by an instance
                                reset, followed by the next header
+quad_cut_held                  the same with the lane held at the reset, so that
+                               the input stage holds blocks taken before it
 quad_cut_enter                 the same, followed by Enter with the instance held
                                in reset
 quad_cut_agg_reset             the same, followed by a core reset of ``tgr_agg``

@@ -223,6 +223,7 @@ module tb_quad;
       "quad_regs": test_regs();
       "quad_mixed": test_mixed();
       "quad_cut_header": test_cut_header();
+      "quad_cut_held": test_cut_held();
       "quad_cut_enter": test_cut_enter();
       "quad_cut_agg_reset": test_cut_agg_reset();
       default: check(0, $sformatf("unknown test %s", test_name));

@@ -31,7 +31,8 @@
   endfunction
 
   // Start a long event on instance k and enter its core reset once its header is on the lane
-  task automatic reset_in_event(int k);
+  // With hold set, lane k is held from the header on, so that the input stage is full.
+  task automatic reset_in_event(int k, bit hold = 0);
     /* verilator no_inline_task */
     longint unsigned headers_before;
     int waited;
@@ -44,7 +45,8 @@
     end
     check(headers_taken[k] > headers_before, $sformatf(
           "no header of instance %0d within 4000 cycles of its trigger", k));
-    repeat (urange(0, 60)) @(negedge clk);
+    if (hold) lane_hold(k, 1);
+    repeat (urange(hold ? 30 : 0, 60)) @(negedge clk);
 
     // Start in the cycle after a strobe, as the instance tests do
     u_fast_cmd.wait_strobes(1);
@@ -123,7 +125,44 @@
     check_agg_counters(1);
   endtask
 
-  // (b) Enter while the instance is held in its reset
+  // (b) The lane held at the reset, so that blocks taken before it are sent after it
+  task automatic test_cut_held();
+    /* verilator no_inline_task */
+    cut_counts_t earlier;
+    longint unsigned events_before;
+    longint unsigned held_before;
+    string what;
+    cut_start();
+    run_quiet(CUT_LATENCY + 10);
+    for (int round = 0; round < 8; round++) begin
+      int k;
+      k = round % INSTANCES;
+      what = $sformatf("cut %0d on held lane %0d", round, k);
+      settle(what);
+      earlier = cut_counts(k);
+      events_before = events_delivered[k];
+      held_before = u_rx.held_ahead;
+      reset_in_event(k, 1);
+      repeat (urange(12, 48)) @(negedge clk);
+      lane_hold(k, 0);
+      next_event(k);
+      settle(what);
+      check_cut(k, earlier, tb_agg_pkg::NOTICE_NEXT_BLOCK, what);
+      check(u_rx.discarded == earlier.discarded + 1, $sformatf(
+            "%s: %0d blocks discarded, expected the first idle only", what,
+            u_rx.discarded - earlier.discarded));
+      check(u_rx.held_ahead >= held_before + 2, $sformatf(
+            "%s: %0d blocks sent ahead of the notice after the reset, expected at least 2", what,
+            u_rx.held_ahead - held_before));
+      check(events_delivered[k] > events_before, $sformatf(
+            "%s: no event of instance %0d after the cut", what, k));
+    end
+    drain_events();
+    for (int k = 0; k < INSTANCES; k++) check_counters(k);
+    check_agg_counters(1);
+  endtask
+
+  // (c) Enter while the instance is held in its reset
   task automatic test_cut_enter();
     /* verilator no_inline_task */
     int cases[6][2] = '{'{2, 4}, '{2, 1}, '{0, 2}, '{3, 2}, '{1, 4}, '{3, 1}};
@@ -157,7 +196,7 @@
     check_agg_counters(1);
   endtask
 
-  // (c) A core reset of tgr_agg while the instance is held in its reset
+  // (d) A core reset of tgr_agg while the instance is held in its reset
   task automatic test_cut_agg_reset();
     /* verilator no_inline_task */
     cut_counts_t earlier;

@@ -47,23 +47,23 @@ order in which their last blocks were offered, once no lane can still hold an
 earlier block.
 
 The receiver learns of every instance reset from `i_src_rst_n` and places the
-notice in the lane order as the specification says: after every block that
-the lane offered up to the first cycle of the reset and every block of the
+notice in the lane order as the specification says: after every block that the
+lane offered up to the first cycle of the reset and every block of the
 instance that `tgr_agg` took before the reset, and before every other block.
 To tell these blocks apart, the receiver also watches the source ports. It
 keeps the last eight blocks taken from each instance and looks up every new
 offer of lane `k` among those of instance `k`, by its wire value, or, before
-the lane's first marker, by its descrambled payload (a raw block scrambled
-by the lane in the recovery). An offer found among the blocks taken before
-the reset goes ahead of the notice. The notice takes its place as soon as
-the lane offers a block that goes after it, or when the lane holds no block
-and no scrambled block taken before the reset is left to come. In the
-recovery scrambled blocks are dropped, so none is awaited there. On an independent lane the notice closes an open
-event as cut, which is handed on in `frames` with `cut` set, and the lane
-then awaits resynchronization, so the first idle of the instance, scrambled
-from all ones, is discarded. A lane that has shown no marker since the last
-restart is in the recovery and discards nothing. On a member lane the notice
-is dropped.
+the lane's first marker, by its descrambled payload (a raw block scrambled by
+the lane in the recovery). An offer found among the blocks taken before the
+reset goes ahead of the notice. The notice takes its place as soon as the lane
+offers a block that goes after it, or when the lane holds no block and no
+scrambled block taken before the reset is left to come. In the recovery
+scrambled blocks are dropped, so none is awaited there. On an independent lane
+the notice closes an open event as cut, which is handed on in `frames` with
+`cut` set, and the lane then awaits resynchronization, so the first idle of
+the instance, scrambled from all ones, is discarded. A lane that has shown no
+marker since the last restart is in the recovery and discards nothing. On a
+member lane the notice is dropped.
 
 ### Ports
 
@@ -199,6 +199,7 @@ rule.
 | Test | What follows the cut |
 |---|---|
 | `quad_cut_header` | the instance leaves its reset, and the next event of each of eight cuts arrives; exactly one block, the first idle, is discarded per cut; lanes stall 10 % of the time |
+| `quad_cut_held` | the lane of the instance is held from the header on and released 12 to 48 cycles into the reset: the two blocks of the input stage go ahead of the notice, then the same as `quad_cut_header` without stalls |
 | `quad_cut_enter` | Enter at N = 4, 1, 2, 2, 4 and 1 while the instance is held in reset: a lane of the group sees the marker round next, a lane that goes off sees the first idle after the Leave |
 | `quad_cut_agg_reset` | a core reset of `tgr_agg` toward a random mode, with the instance leaving its reset inside the `tgr_agg` reset or after the recovery: the notice is followed by the restart |
 
@@ -224,6 +225,10 @@ offered two cycles after it was taken.
 and three cycles before a core reset of `tgr_agg`. The block taken in the
 last cycle is still in the input stage, which the reset empties, so it is
 not counted, and the other two are.
+
+The four `agg_stage_` tests pass on seeds 1 to 20, and `agg_independent`
+with `+check_latency` and `agg_reset_count` on seeds 1 to 10, each run as
+`python3 dv/run_tests.py --seeds N --first-seed 1 NAME`.
 
 ## Not covered
 
