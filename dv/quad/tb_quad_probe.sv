@@ -28,12 +28,13 @@ module tb_quad_probe
 
   initial begin
     string path;
-    path = $sformatf("%m");
+    path  = $sformatf("%m");
     index = chip_index(path);
     if (index >= INSTANCES) index = -1;
     if (index >= 0 && probe_paths[index].len() != 0) begin
-      tb_pkg::check(0, $sformatf("lane probes %s and %s claim chip instance %0d",
-                                 probe_paths[index], path, index));
+      tb_pkg::check(0, $sformatf(
+                    "lane probes %s and %s claim chip instance %0d", probe_paths[index], path, index
+                    ));
     end
     if (index >= 0) probe_paths[index] = path;
   end

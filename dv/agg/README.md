@@ -217,9 +217,10 @@ offered on its lane in another cycle than the one due (see above). Once a
 stall has filled the input stage, the stage stays full, because the
 instance and the lane send at the same rate, so blocks are then due six
 cycles after the previous take rather than two cycles after they were
-taken. Without stalls (`+stall=0`) this already happens from the handover
-marker on, and no block of seeds 1 to 10 or of seed 15 without stalls was
-offered two cycles after it was taken.
+taken. Without stalls this already happens from the handover marker on. No
+block was offered two cycles after it was taken in `agg_independent_latency`
+on seeds 1 to 10, nor with the plusargs `+test=agg_independent
++check_latency +stall=0` on seed 15 (20,301 blocks, 12 to 18 cycles).
 
 `agg_reset_count` checks PROTO_ERRORS for a block in error taken one, two
 and three cycles before a core reset of `tgr_agg`. The block taken in the
