@@ -241,3 +241,10 @@ with `+check_latency` and `agg_reset_count` on seeds 1 to 10, each run as
 - An instance reset in the cycle its frame's first block leaves the FIFO is not
   aimed at, and the source models never send the instance PRBS mode on an
   independent lane.
+- The ready of the input stage is checked through the blocks it takes behind
+  a stalled lane and in the first cycle after a core reset of `tgr_agg`, not
+  cycle by cycle against a model of the stage.
+- The raw block that may leave an input stage toward its lane in the first
+  cycle of an instance reset, in the recovery toward independent mode, is not
+  aimed at. The receiver awaits no raw block at such a reset, so its notice
+  would fall ahead of that block.
