@@ -778,8 +778,15 @@ Input stage
 
 Every block of instance ``k`` enters ``tgr_agg`` through input stage ``k``.
 The stage holds two blocks, each marked with the level ``o_lane_raw`` of the
-cycle in which it was taken. Its ready is high while an entry is free, so it
-takes a block in every cycle in which its oldest block leaves.
+cycle in which it was taken. Its ready comes from a register. When the level
+``o_lane_raw`` of the cycle before was raw, the ready is high while an entry
+is free, so raw blocks are taken in every cycle in which the oldest block
+leaves. When that level was scrambled, the ready is high only while the stage
+is empty and at least ``BLOCK_CYCLES - 2`` cycles have passed since a
+scrambled block last left it, which is the earliest that the lane can take
+the next one. A scrambled block therefore leaves the instance about when a
+released instance would send it, one cycle earlier when its lane runs
+without stalls.
 
 ``tgr_agg`` sees the level of instance ``k`` through the stage, in step with
 the blocks. The staged level is the mark of the oldest block in the stage,

@@ -757,8 +757,16 @@ o_raw                             out   logic                  staged level
 The stage holds two entries, each a block with its raw mark, the head in
 entry 0. A pop shifts entry 1 into entry 0, and a block taken goes into the
 first entry free after the pop, so a block can be taken in every cycle in
-which the head leaves. ``o_ready`` is a flop that is set when entry 1 is free
-after the edge. Control flops are reset by ``i_rst_n``, so the core reset of
+which the head leaves. ``o_ready`` is a flop. It is set when entry 1 is free
+after the edge while ``i_raw`` is high at the edge. While ``i_raw`` is low it
+is set only when the whole stage is free after the edge and the quiet count
+is zero. The count is loaded with ``BLOCK_CYCLES - 2`` when a scrambled block
+leaves and counts down to zero. The lane opens its next independent slot no
+earlier than ``BLOCK_CYCLES`` cycles after that pop, so the next block arrives
+one cycle ahead of the slot. The instance keeps its scrambled lane full with
+idles, so an earlier take would fix the content of a block sooner than a
+released instance does, and a second entry would stay filled and delay every
+later block by a whole block time. Control flops are reset by ``i_rst_n``, so the core reset of
 ``tgr_agg`` empties the stage. The data flops are not reset.
 
 ``o_raw`` is the mark of the head while the stage holds a block, and the
@@ -773,6 +781,8 @@ block taken into an empty stage         ``o_valid`` high with the block and its
                                         mark
 second block taken while the head       ``o_ready`` low
 stays
+scrambled block taken (``i_raw`` low)   ``o_ready`` low until the stage is empty
+                                        and the quiet count is zero
 raw head dropped in an instance reset,  ``o_valid`` low for one cycle, then the
 scrambled entry behind it               scrambled block
 ======================================  ==========================================

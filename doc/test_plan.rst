@@ -1467,7 +1467,7 @@ agg_stage_reset_bonded         instance core reset with every lane stalled and t
                                input stages full of raw blocks: no dropped block on a
                                lane, the frame closed by an abort (reason 2) or
                                removed, no protocol error, other sources unaffected
-agg_stage_ready                a stalled independent lane takes exactly three blocks
+agg_stage_ready                a stalled independent lane takes exactly two blocks
                                and holds them unchanged; a block offered in the first
                                cycle after a core reset of ``tgr_agg`` is taken
 agg_stage_mode_change          Enter and Leave with levels changing in the cycle

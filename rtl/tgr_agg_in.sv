@@ -22,6 +22,8 @@ module tgr_agg_in
 
   localparam int ENTRIES = 2;
   localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam int QUIET_W = $clog2(BLOCK_CYCLES);
+  localparam logic [QUIET_W-1:0] QUIET_CYCLES = QUIET_W'(BLOCK_CYCLES - 2);
 
   typedef struct packed {
     logic   raw;
@@ -40,6 +42,8 @@ module tgr_agg_in
   logic ready_r;
   logic level_r;
   logic hide_r;
+  logic [QUIET_W-1:0] quiet_r;
+  logic [QUIET_W-1:0] quiet_nxt;
 
   // Entries after the pop and the write
   logic [ENTRIES-1:0] moved_valid;
@@ -81,6 +85,19 @@ module tgr_agg_in
     entry_nxt[1] = moved[1];
   end
 
+  // Wait for the next lane slot after a scrambled block leaves
+  // A scrambled block is taken only into an empty stage and no earlier than
+  // the lane can take it. The instance keeps its lane full with idles, so a
+  // block taken sooner would fix its content early, and a header arriving
+  // meanwhile would wait a whole block time longer than on a released
+  // instance.
+  always_comb begin
+    quiet_nxt = (quiet_r != '0) ? quiet_r - 1'b1 : '0;
+    if (pop && !entry_r[0].raw) begin
+      quiet_nxt = QUIET_CYCLES;
+    end
+  end
+
   // Update the control state
   // A scrambled entry that moves up over a dropped raw head is hidden for a
   // cycle. The lane decides its ready from the raw mark of the waiting block
@@ -92,11 +109,13 @@ module tgr_agg_in
       ready_r <= 1'b1;
       level_r <= 1'b0;
       hide_r  <= 1'b0;
+      quiet_r <= '0;
     end else begin
       valid_r <= valid_nxt;
-      ready_r <= !valid_nxt[ENTRIES-1];
+      ready_r <= i_raw ? !valid_nxt[ENTRIES-1] : (!valid_nxt[0] && (quiet_nxt == '0));
       level_r <= i_raw;
       hide_r  <= (moved_valid != keep);
+      quiet_r <= quiet_nxt;
     end
   end
 
@@ -137,7 +156,11 @@ module tgr_agg_in
   else $error("tgr_agg_in: second entry without a first");
 
   a_ready_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (count < COUNT_W'(ENTRIES)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ready == ($past(
+      i_raw
+  ) ? (count < COUNT_W'(ENTRIES)) : ((count == '0) && (quiet_r == '0))))
   else $error("tgr_agg_in: ready disagrees with the count");
 
   a_take_free :

@@ -339,10 +339,14 @@ module tgr_agg_mode
   else $error("tgr_agg_mode: recovery routing differs from its target");
 
   // Levels only move toward the request
+  // The input stages show scrambled levels after a core reset, whatever the
+  // request, so the first cycle after the reset is left out.
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_level
     a_level_follows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
         i_src_raw[source]
+    ) && $past(
+        i_rst_n
     ) |-> i_src_raw[source] == o_raw_req || i_src_raw[source] == $past(
         o_raw_req
     ))

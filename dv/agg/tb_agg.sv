@@ -19,6 +19,8 @@ module tb_agg;
   localparam int DRAIN_TIMEOUT = 60000;
   localparam int INDEPENDENT_LATENCY = 2;
   localparam int INPUT_STAGE_BLOCKS = 2;
+  // The input stage takes a scrambled block only when it is empty
+  localparam int SCRAMBLED_STAGE_BLOCKS = 1;
 
   // Clock and resets
   logic clk = 0;

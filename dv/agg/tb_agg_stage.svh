@@ -191,9 +191,9 @@
       end
       if (stalled) begin
         full_rounds++;
-        check(held.size() == INPUT_STAGE_BLOCKS + 1, $sformatf(
+        check(held.size() == SCRAMBLED_STAGE_BLOCKS + 1, $sformatf(
               "source %0d: %0d blocks held behind the stalled lane at the reset, expected %0d",
-              source, held.size(), INPUT_STAGE_BLOCKS + 1));
+              source, held.size(), SCRAMBLED_STAGE_BLOCKS + 1));
       end else begin
         check(held.size() >= 1, $sformatf(
               "source %0d: no block held at a reset in the cycle after a transfer", source));
@@ -311,7 +311,7 @@
     start(0, 0, 1);
     wait_cycles(1000);
 
-    // A stalled lane holds its block, and the stage two more
+    // A stalled lane holds its block, and the stage one more
     for (int round = 0; round < 8; round++) begin
       source = round % NUM_SOURCES;
       wait_cycles(int'($urandom_range(0, 60)));
@@ -324,9 +324,9 @@
       check(exact_q[source].size() == held_count, $sformatf(
             "source %0d: %0d more blocks taken while the stage was full", source,
             exact_q[source].size() - held_count));
-      check(held_count == INPUT_STAGE_BLOCKS + 1, $sformatf(
+      check(held_count == SCRAMBLED_STAGE_BLOCKS + 1, $sformatf(
             "source %0d: %0d blocks taken and not sent behind a stalled lane, expected %0d",
-            source, held_count, INPUT_STAGE_BLOCKS + 1));
+            source, held_count, SCRAMBLED_STAGE_BLOCKS + 1));
       check(refused_cycles[source] >= 200, $sformatf(
             "source %0d: ready rose while the lane was stalled", source));
       others_after = 0;

@@ -47,7 +47,7 @@
     drain("independent lanes");
     for (int k = 0; k < NUM_LANES; k++) begin
       check(exact_on[k], $sformatf("lane %0d: no handover marker seen", k));
-      check(exact_q[k].size() <= INPUT_STAGE_BLOCKS + 1, $sformatf(
+      check(exact_q[k].size() <= SCRAMBLED_STAGE_BLOCKS + 1, $sformatf(
             "lane %0d: %0d blocks of instance %0d never sent", k, exact_q[k].size(), k));
     end
 

@@ -31,7 +31,7 @@
   endfunction
 
   // Start a long event on instance k and enter its core reset once its header is on the lane
-  // With hold set, lane k is held from the header on, so that the input stage is full.
+  // With hold set, lane k is held from the header on, so that the input stage holds a block.
   task automatic reset_in_event(int k, bit hold = 0);
     /* verilator no_inline_task */
     longint unsigned headers_before;
@@ -151,8 +151,8 @@
       check(u_rx.discarded == earlier.discarded + 1, $sformatf(
             "%s: %0d blocks discarded, expected the first idle only", what,
             u_rx.discarded - earlier.discarded));
-      check(u_rx.held_ahead >= held_before + 2, $sformatf(
-            "%s: %0d blocks sent ahead of the notice after the reset, expected at least 2", what,
+      check(u_rx.held_ahead >= held_before + 1, $sformatf(
+            "%s: %0d blocks sent ahead of the notice after the reset, expected at least 1", what,
             u_rx.held_ahead - held_before));
       check(events_delivered[k] > events_before, $sformatf(
             "%s: no event of instance %0d after the cut", what, k));

@@ -166,9 +166,9 @@ test.
 |---|---|
 | `agg_bonded` | N = 1, 2 and 4 with START_LEVEL 8, 1 and 32, AM_PERIOD 1024, 16 and 100, frames of up to 47 blocks, lane stalls and skew: every frame once, in source order, unchanged but for the source field, never interleaved; FRAMES, ABORTS and MARKER_ROUNDS |
 | `agg_independent` | four independent lanes after the recovery: every lane block after the handover marker equal to the next scrambled block taken from its instance, frames sent raw during the recovery delivered on their lanes |
-| `agg_stage_reset_independent` | 16 instance resets in independent mode, half of them with the lane stalled until the source is refused, half in the cycle after a transfer, and half of each with a trailer just taken: three blocks held behind a stalled lane, the held blocks next on the lane unchanged and in order, then the idle scrambled from all ones, and every event whose trailer was held delivered whole |
+| `agg_stage_reset_independent` | 16 instance resets in independent mode, half of them with the lane stalled until the source is refused, half in the cycle after a transfer, and half of each with a trailer just taken: two blocks held behind a stalled lane (one in the input stage, which takes a scrambled block only when empty, and one in the lane register), the held blocks next on the lane unchanged and in order, then the idle scrambled from all ones, and every event whose trailer was held delivered whole |
 | `agg_stage_reset_bonded` | 12 instance resets at N = 4, 1 and 2 with every lane stalled until all four sources are refused, half of them of the source whose header was taken last: the two raw blocks last taken from the reset source never reach a lane, an abort with reason 2 or no trace for its frame, no abort with reason 1 and PROTO_ERRORS 0 afterwards, every frame of the other sources delivered |
-| `agg_stage_ready` | one independent lane stalled at a time: three blocks taken and unsent, ready low for 200 cycles, the other lanes running on and the held blocks sent unchanged; a block offered in the first cycle after a core reset of `tgr_agg` taken, for scrambled sources and raw sources toward bonded and toward independent mode |
+| `agg_stage_ready` | one independent lane stalled at a time: two blocks taken and unsent, ready low for 200 cycles, the other lanes running on and the held blocks sent unchanged; a block offered in the first cycle after a core reset of `tgr_agg` taken, for scrambled sources and raw sources toward bonded and toward independent mode |
 | `agg_stage_mode_change` | 8 Enter and 8 Leave steps, each requested while every lane is stalled, so that most levels change in the cycle after a transfer: no scrambled block unsent when a lane joins a group, every lane block between a last marker and the next group equal to the next scrambled block of its instance, every frame on the path of its level |
 | `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
 | `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
@@ -199,7 +199,7 @@ rule.
 | Test | What follows the cut |
 |---|---|
 | `quad_cut_header` | the instance leaves its reset, and the next event of each of eight cuts arrives; exactly one block, the first idle, is discarded per cut; lanes stall 10 % of the time |
-| `quad_cut_held` | the lane of the instance is held from the header on and released 12 to 48 cycles into the reset: the two blocks of the input stage go ahead of the notice, then the same as `quad_cut_header` without stalls |
+| `quad_cut_held` | the lane of the instance is held from the header on and released 12 to 48 cycles into the reset: the block of the input stage goes ahead of the notice, then the same as `quad_cut_header` without stalls |
 | `quad_cut_enter` | Enter at N = 4, 1, 2, 2, 4 and 1 while the instance is held in reset: a lane of the group sees the marker round next, a lane that goes off sees the first idle after the Leave |
 | `quad_cut_agg_reset` | a core reset of `tgr_agg` toward a random mode, with the instance leaving its reset inside the `tgr_agg` reset or after the recovery: the notice is followed by the restart |
 
