@@ -47,16 +47,16 @@
     drain("independent lanes");
     for (int k = 0; k < NUM_LANES; k++) begin
       check(exact_on[k], $sformatf("lane %0d: no handover marker seen", k));
-      check(exact_q[k].size() <= 2, $sformatf("lane %0d: %0d blocks of instance %0d never sent",
-                                              k, exact_q[k].size(), k));
+      check(exact_q[k].size() <= SCRAMBLED_STAGE_BLOCKS + 1, $sformatf(
+            "lane %0d: %0d blocks of instance %0d never sent", k, exact_q[k].size(), k));
     end
 
-    // One register stage between the instance and the lane
-    info($sformatf("%0d of %0d instance blocks offered later than the cycle after they were taken, %0d to %0d cycles after",
-                   exact_late, exact_blocks, exact_latency_min, exact_latency_max));
+    // Input stage and lane register between the instance and the lane
+    info($sformatf("%0d of %0d instance blocks offered off the cycle due, %0d two cycles after they were taken, %0d to %0d cycles after",
+                   exact_late, exact_blocks, exact_on_time, exact_latency_min, exact_latency_max));
     if ($test$plusargs("check_latency")) check(exact_late == 0, $sformatf(
-          "%0d of %0d instance blocks reach the lane more than one register stage after they were taken (up to %0d cycles)",
-          exact_late, exact_blocks, exact_latency_max));
+          "%0d of %0d instance blocks not offered two cycles after they were taken or as soon as the lane register was free",
+          exact_late, exact_blocks));
     check(exact_blocks > 10000, $sformatf("only %0d lane blocks compared", exact_blocks));
     check(u_rx.handover_markers == NUM_LANES, $sformatf("%0d handover markers, expected %0d",
                                                         u_rx.handover_markers, NUM_LANES));
@@ -406,9 +406,12 @@
   endtask
 
   // A protocol error on a block taken just before a core reset of tgr_agg
+  // A block taken in the last cycle before the reset is still in the input
+  // stage, where the reset drops it unchecked, so it is not counted.
   task automatic test_reset_count();
     /* verilator no_inline_task */
     logic [31:0] value;
+    logic [31:0] expected;
     logic [BLOCK_W-1:0] bad[$];
     u_rx.stall_percent = 0;
     source_setup(0, 0, 4, 0);
@@ -424,9 +427,10 @@
       reset_after_error = -1;
       wait_mode(1, 1);
       reg_read(AGG_REG_PROTO_ERRORS0, value);
-      check(value == 1, $sformatf(
-            "PROTO_ERRORS0 reads %0d for a block in error taken %0d cycles before the core reset, expected 1",
-            value, gap + 1));
+      expected = gap == 0 ? 0 : 1;
+      check(value == expected, $sformatf(
+            "PROTO_ERRORS0 reads %0d for a block in error taken %0d cycles before the core reset, expected %0d",
+            value, gap + 1, expected));
     end
   endtask
 
