@@ -10,9 +10,9 @@ selects a mutant.
 The mutants are kept in ``dv/mutants/mutants.tsv``. The table is drawn once
 by ``dv/mutants/draw.py`` and committed before any run. A row is removed only
 if its mutant does not build or its line no longer exists, and a later draw
-only adds rows for units that have none yet. A row whose line is gone is
-replaced with ``draw.py --append --replace <id>``, which draws one new line of
-the same unit and kind under the next free id.
+only adds rows for units or files that have none yet. A row whose line is
+gone is replaced with ``draw.py --append --replace <id>``, which draws one new
+line of the same unit and kind under the next free id.
 
 Drawing the table
 -----------------
@@ -73,6 +73,22 @@ following command, which gave them 5 and 2 rows, so the table holds 37::
 
     python3 dv/mutants/draw.py --append --seed 1 --count 30 --units "agg quad"
 
+A file that is added to a unit after the unit was drawn is drawn with
+``--append --files "PATH ..."``. The file is counted as a unit of its own
+when ``--count`` is shared, so it gets the part of the count that its
+candidate lines give it, with at least one line of each kind it has. Its rows
+take the next ids, and the rows of its unit are kept. The input stage
+``rtl/tgr_agg_in.sv`` was added to ``agg`` after that unit was drawn. Its row
+was drawn with the seed and count of the earlier added draw::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 30 --files rtl/tgr_agg_in.sv
+
+The stage has 21 candidate lines, and all of them are control lines. Its
+datapath lines only move blocks and marks between registers, and no operator
+applies to them. The 21 lines are too few of the 775 control candidates of the
+tree for a share of the 15 control rows, so the stage got the one row of the
+minimum, ``m39``, and no datapath row. The table holds 38 rows.
+
 Reading the table
 -----------------
 
@@ -97,7 +113,9 @@ The ``test`` column defaults to the unit's own test. A unit without a test of
 its own name gets the first test whose file list contains the file (the
 ``evb`` rows use ``walk``). The column can be edited by hand. The ``quad``
 rows were set to ``quad_regs`` by hand, because ``tgr_quad.sv`` is reached
-only through the file list of ``tgr_quad`` and no test is named ``quad``.
+only through the file list of ``tgr_quad`` and no test is named ``quad``. For
+the same reason, the row of ``tgr_agg_in.sv`` was set to ``agg_stage_ready``,
+which holds blocks in the stage of a stalled lane.
 
 A mutant that survives must get a new test, or it must be shown equivalent
 with ``eqy`` or ``mcy`` and marked ``equivalent:`` with the name of the proof.
@@ -107,13 +125,15 @@ Running the mutants
 -------------------
 
 ``make mutants`` runs ``dv/mutants/run.sh``, which takes the options
-``--units "NAME ..."`` and ``--jobs N`` (half the processors by default). For
-every selected row, the runner copies ``rtl/``, ``dv/`` and the ``Makefile``
-into ``build/mutants/ID/``, replaces the recorded old line with the new one
-(the match nearest to the recorded line number is used), and runs
-``python3 dv/run_tests.py TEST`` inside the copy. A test that is not yet in
-``dv/tests.list`` is taken from the ``dv/unit/tests_*.list`` files. The
-output of each run is kept in ``build/mutants/ID/mutant.log``.
+``--units "NAME ..."``, ``--jobs N`` (half the processors by default) and
+``--table FILE``. To run single rows, give a table file that holds the header
+and only those rows. For every selected row, the runner copies ``rtl/``,
+``dv/`` and the ``Makefile`` into ``build/mutants/ID/``, replaces the
+recorded old line with the new one (the match nearest to the recorded line
+number is used), and runs ``python3 dv/run_tests.py TEST`` inside the copy.
+A test that is not yet in ``dv/tests.list`` is taken from the
+``dv/unit/tests_*.list`` files. The output of each run is kept in
+``build/mutants/ID/mutant.log``.
 
 Every run ends in exactly one of these outcomes:
 
@@ -151,7 +171,7 @@ table and ``m31`` was drawn in its place. Every row was killed except
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived
 =======  ======  ========  ==========  =========
-agg      5       5         0           0
+agg      6       6         0           0
 alloc    3       3         0           0
 bucket   2       2         0           0
 csr      2       2         0           0
@@ -168,21 +188,27 @@ walk     5       5         0           0
 The rows of the ten units of ``tgr_top`` were measured by ``make mutants``.
 The rows ``m32`` to ``m38`` of ``agg`` and ``quad`` were measured by
 ``bash dv/mutants/run.sh --units "agg quad" --jobs 2``, and the older rows
-were not run again with them. Each new row was killed at its first run, so
-no test was added for them. Three of them were stopped by an assertion of
-the design rather than by a check of the testbench.
+were not run again with them. Row ``m39`` of the input stage was measured
+alone by ``bash dv/mutants/run.sh --table FILE --units agg --jobs 1``, where
+``FILE`` held the header of the table and that row, and no other row was run
+with it. Each new row was killed at its first run, so no test was added for
+them. Four of them were stopped by an assertion of the design rather than by
+a check of the testbench. A copy of ``m39`` with the assertion section of
+``tgr_agg_in`` removed still failed ``agg_stage_ready``, first on a read of
+``STATUS``.
 
-=====  ==========  ===================================================
-Row    Test        First failure
-=====  ==========  ===================================================
-m32    agg_bond    unexpected PRBS blocks on lane 0
-m33    agg_csr     a write of 0 to ``MODE`` answered with an error
-m34    agg_src     a protocol error pulse that the model does not give
-m35    agg_bond    a frame counter pulse without a take
-m36    agg_src     assertion ``a_pointers`` of ``tgr_agg_src``
-m37    quad_regs   assertion ``a_error_in_access`` of ``tgr_quad``
-m38    quad_regs   assertion ``a_rdata_in_read`` of ``tgr_quad``
-=====  ==========  ===================================================
+=====  ===============  ===================================================
+Row    Test             First failure
+=====  ===============  ===================================================
+m32    agg_bond         unexpected PRBS blocks on lane 0
+m33    agg_csr          a write of 0 to ``MODE`` answered with an error
+m34    agg_src          a protocol error pulse that the model does not give
+m35    agg_bond         a frame counter pulse without a take
+m36    agg_src          assertion ``a_pointers`` of ``tgr_agg_src``
+m37    quad_regs        assertion ``a_error_in_access`` of ``tgr_quad``
+m38    quad_regs        assertion ``a_rdata_in_read`` of ``tgr_quad``
+m39    agg_stage_ready  assertion ``a_count`` of ``tgr_agg_in``
+=====  ===============  ===================================================
 
 ``m19`` changes ``covered_age_r <= latency`` to ``covered_age_r < latency``
 in the row count of trigger admission. When the two are equal, both

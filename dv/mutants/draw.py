@@ -401,6 +401,9 @@ def main():
     parser.add_argument("--replace", default="",
                         help="id of a row whose line is gone: drop it and draw one line of its "
                              "unit and kind in its place")
+    parser.add_argument("--files", default="",
+                        help="space-separated RTL files without rows, added to units that have "
+                             "rows (with --append)")
     args = parser.parse_args()
 
     # Read the existing table
@@ -412,6 +415,17 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#")][1:]
     drawn = {row[1] for row in existing}
+
+    # Check that every added file is new to a drawn unit
+    new_files = {os.path.normpath(relpath) for relpath in args.files.split()}
+    if new_files and (not args.append or args.units or args.replace):
+        sys.exit("draw: --files needs --append and cannot go with --units or --replace")
+    for relpath in sorted(new_files):
+        unit = os.path.basename(relpath)[4:-3].split("_")[0]
+        if unit not in drawn:
+            sys.exit(f"draw: unit {unit} of {relpath} has no rows, use --units")
+        if any(row[2] == relpath for row in existing):
+            sys.exit(f"draw: {relpath} already has rows")
 
     # Drop a row whose line is gone and draw its unit and kind again
     kinds = ("control", "datapath")
@@ -427,6 +441,9 @@ def main():
     # Collect candidates per unit and kind
     files = sorted(path for path in glob.glob(os.path.join(ROOT, "rtl", "tgr_*.sv"))
                    if os.path.basename(path) not in ("tgr_pkg.sv", "tgr_top.sv"))
+    unknown = sorted(new_files - {os.path.relpath(path, ROOT) for path in files})
+    if unknown:
+        sys.exit(f"draw: not an RTL file of a unit: {' '.join(unknown)}")
     wanted = set(args.units.split())
     pool = {"control": {}, "datapath": {}}
     every = {"control": {}, "datapath": {}}
@@ -435,12 +452,18 @@ def main():
         relpath = os.path.relpath(path, ROOT)
         unit = os.path.basename(path)[4:-3].split("_")[0]
         found = candidates(path)
+
+        # Count an added file apart from its unit, so that it gets its own share
+        group = relpath if relpath in new_files else unit
         for number, kind, text in found:
-            every[kind][unit] = every[kind].get(unit, 0) + 1
-        if (wanted and unit not in wanted) or unit in drawn:
+            every[kind][group] = every[kind].get(group, 0) + 1
+        if new_files:
+            if relpath not in new_files:
+                continue
+        elif (wanted and unit not in wanted) or unit in drawn:
             continue
         for number, kind, text in found:
-            pool[kind].setdefault(unit, []).append(f"{relpath}:{number}")
+            pool[kind].setdefault(group, []).append(f"{relpath}:{number}")
             texts[f"{relpath}:{number}"] = (unit, kind, text)
     if not texts:
         sys.exit("draw: no units left to draw")
