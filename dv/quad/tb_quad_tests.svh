@@ -588,11 +588,47 @@
     wait_mode();
   endtask
 
+  // Wait until a held lane offers a block and its input stage has refilled
+  task automatic lane_settle(int l);
+    /* verilator no_inline_task */
+    int waited;
+    waited = 0;
+    while (!lane_valid[l] && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (3 * tgr_agg_pkg::BLOCK_CYCLES) @(negedge clk);
+  endtask
+
+  // Let a held lane take exactly one block, then hold it again
+  task automatic lane_take_one(int l);
+    /* verilator no_inline_task */
+    int waited;
+    bit taken;
+    @(negedge clk);
+    lane_hold(l, 0);
+    taken  = 0;
+    waited = 0;
+    while (!taken && waited < 100) begin
+      @(posedge clk);
+      taken = lane_valid[l] && lane_ready[l];
+      waited++;
+    end
+
+    // Hold the lane again at the next falling edge. A ready that stays high
+    // one cycle longer takes nothing, because the lane offers no block within
+    // six cycles of a take.
+    @(negedge clk);
+    lane_hold(l, 1);
+    check(taken, $sformatf("held lane %0d took no block in the 100 cycles after its release", l));
+  endtask
+
   task automatic test_agg_reset();
     /* verilator no_inline_task */
     agg_status_t status;
     int lanes;
     int polls;
+    int steps;
     bit seen;
     bit seen_change;
     allow_capacity_skip = 1;
@@ -617,6 +653,7 @@
           set_mode(leave ? 0 : lanes);
           seen = phase == 0;
           seen_change = 0;
+          steps = 0;
           if (phase == 0) repeat (urange(0, 4)) @(negedge clk);
           polls = 0;
           while (!seen && polls < 400) begin
@@ -629,8 +666,27 @@
               default: seen = seen_change && !status.change;
             endcase
             if (seen_change && !status.change && phase != 3) break;
+
+            // Step the held lane while only instance 0 shows scrambled
+            // Let one block go at a time, because a scrambled block in the
+            // input stage keeps the staged level scrambled until it moves into
+            // the lane register, where the hold then keeps the step running.
+            // Blocks pass an empty stage within a few cycles, so STATUS is
+            // read again once the lane and the stage have refilled.
+            if (!seen && phase == 2 && !leave && status.change && status.raw == 4'hE) begin
+              lane_settle(0);
+              read_status(status);
+              if (status.change && status.raw == 4'hE) begin
+                lane_take_one(0);
+                steps++;
+              end
+            end
           end
           if (seen) agg_phase_hits[leave][phase]++;
+          if (steps > 0) begin
+            info($sformatf("enter: held lane 0 took %0d %s one at a time", steps,
+                           pick(steps == 1, "block", "blocks")));
+          end
           info($sformatf("%s: phase %0d %s", pick(leave, "leave", "enter"), phase,
                          pick(seen, "seen", "passed before it was seen")));
           agg_reset_pulse(int'(urange(1, 20)), urange(0, 1) ? 0 : LANE_COUNTS[urange(0, 2)]);
