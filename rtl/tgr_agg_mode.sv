@@ -339,8 +339,8 @@ module tgr_agg_mode
   else $error("tgr_agg_mode: recovery routing differs from its target");
 
   // Levels only move toward the request
-  // The staged levels restart scrambled after the core reset, while the
-  // request is raw, so the first cycle after the reset is not checked.
+  // The input stages show scrambled levels after a core reset, whatever the
+  // request, so the first cycle after the reset is left out.
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_level
     a_level_follows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
