@@ -1496,8 +1496,10 @@ Layout of ``tgr_agg``
 
 Each unit of ``tgr_agg`` was laid out alone at full size with ``make pnr``,
 from the sources in the fingerprint of its port report, which are those
-committed with this document. ``tgr_agg_in`` and ``tgr_agg_src`` were laid
-out with ``NUM_CORES=2`` after the input stage was added. The columns are those of Layout of units,
+committed with this document. ``tgr_agg_in``, ``tgr_agg_src`` and
+``tgr_agg_mode`` were laid out with ``NUM_CORES=2`` after the input stage
+was added. The change to ``tgr_agg_mode`` is in an assertion only, and its
+figures came out as before. The columns are those of Layout of units,
 and the figures come from ``make pnr`` and from ``make -C syn pnr-sta``,
 which ``make pnr`` calls on each unit.
 
