@@ -835,6 +835,9 @@ without error. These are protocol errors:
 The block in error is dropped and counted in PROTO_ERRORS of its source.
 When it breaks an open frame, an abort with reason 1 is written in its place
 and closes that frame. A conforming instance never causes a protocol error.
+The check is made as a block leaves the input stage, so a block in error
+that is still in the input stage at a core reset of ``tgr_agg`` is lost
+without being counted.
 
 A frame is *ready* when the whole frame is in the FIFO, or when at least
 START_LEVEL blocks of it are. A long frame thus starts before its end is
