@@ -1017,30 +1017,31 @@ registers, and the resets were taken out of ``o_ind_valid`` of
 ``tgr_agg_src``. With the routed reports of ``tgr_agg_in`` and
 ``tgr_agg_src`` laid out again (``make -C syn pnr PNR_UNITS=tgr_agg_in
 NUM_CORES=2`` and the same for ``tgr_agg_src``), ``make -C syn boundary``
-checks 147 chains. All 55 chains of ``tgr_quad`` fit. The 17 chains that
-read the report of ``tgr_ingress`` fail as missing, because that report is
-stale, so the check fails. The tightest chains of ``tgr_quad`` are:
+checks 147 chains. All 55 chains of ``tgr_quad`` fit, and with the routed
+report of ``tgr_ingress`` of the reordered arbiter so do the 92 chains of
+``tgr_top``. The tightest chains of ``tgr_quad`` on the committed reports
+are:
 
 =====================================================================  ===========  ========================
 Chain                                                                  Margin       Measured by
 =====================================================================  ===========  ========================
-agg_in.o_raw through agg_src to agg_bond.i_ind_valid                   +110.4 ps    ``make -C syn boundary``
-agg_in.o_valid through agg_src to agg_bond.i_ind_valid                 +185.4 ps    ``make -C syn boundary``
-agg_in.o_raw through agg_src to agg_bond.i_ind                         +253.8 ps    ``make -C syn boundary``
-``i_rst_n`` through agg_src (source reset) to agg_in.i_ready           +316.8 ps    ``make -C syn boundary``
-``i_rst_n`` through lane (valid) to agg_in.i_valid                     +338.3 ps    ``make -C syn boundary``
-``i_agg_rst_n`` through agg_src to agg_in.i_ready                      +345.8 ps    ``make -C syn boundary``
+``i_rst_n`` through agg_src (source reset) to agg_in.i_ready           +273.1 ps    ``make -C syn boundary``
+agg_in.o_raw through agg_src to agg_bond.i_ind_valid                   +291.6 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through agg_src to agg_in.i_ready                      +302.1 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (valid) to agg_in.i_valid                     +324.5 ps    ``make -C syn boundary``
+agg_in.o_valid through agg_src to agg_bond.i_ind_valid                 +336.6 ps    ``make -C syn boundary``
 agg_src.o_head_valid through agg_merge to agg_src.i_pop                +373.6 ps    ``make -C syn boundary``
-``i_rst_n`` through lane (raw) to agg_in.i_raw                         +411.3 ps    ``make -C syn boundary``
-``i_agg_rst_n`` through lane (raw) to agg_in.i_raw                     +414.9 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw) to agg_in.i_raw                         +401.7 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw) to agg_in.i_raw                     +405.3 ps    ``make -C syn boundary``
+agg_in.o_raw through agg_src to agg_bond.i_ind                         +435.0 ps    ``make -C syn boundary``
 =====================================================================  ===========  ========================
 
-``tgr_agg_in`` routes with a worst setup slack of +925.7 ps and a worst hold
-slack of +19.0 ps, and ``tgr_agg_src`` with +400.3 ps and +12.7 ps (WC,
+``tgr_agg_in`` routes with a worst setup slack of +882.0 ps and a worst hold
+slack of +18.3 ps, and ``tgr_agg_src`` with +400.3 ps and +12.7 ps (WC,
 ``logs/6_report.json`` of ``make -C syn pnr``). The staged level leaves
-``tgr_agg_in`` 394 ps after the clock, through the multiplexer between the
-mark of the head and the registered level, and this output starts the
-tightest chain.
+``tgr_agg_in`` through the multiplexer between the mark of the head and the
+registered level, and this output starts the tightest chain that begins at
+a unit output.
 
 Results
 -------
@@ -1190,7 +1191,7 @@ propagated clock.
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
-tgr_ingress  23,679  0       7,710 um2    0                  +12.2 ps   +33.7 ps  +658.2 ps    +15.0 ps  334           197.0 ps              24.2 ps   passed
+tgr_ingress  25,964  0       8,304 um2    0                  +290.0 ps  +42.1 ps  +678.2 ps    +18.8 ps  771           197.5 ps              27.4 ps   passed
 tgr_alloc    54,885  64      117,136 um2  0                  +159.2 ps  +31.4 ps  +504.7 ps    +11.9 ps  3,693         535.7 ps              129.6 ps  passed
 tgr_bucket   46,256  60      49,329 um2   0                  +112.6 ps  +60.1 ps  +630.3 ps    +11.0 ps  1,125         422.9 ps              97.6 ps   passed
 tgr_expire   20,779  4       9,012 um2    0                  +632.9 ps  +44.3 ps  +751.4 ps    +17.8 ps  195           232.8 ps              28.1 ps   passed
@@ -1217,15 +1218,17 @@ select, the SECDED decoder and the follow address to a macro address pin,
 the loop that the follow keeps inside the unit. In ``tgr_alloc`` it runs
 from ``i_lnk_double`` through the cut to ``o_sw_valid`` (+28.9 ps), and the
 worst hold path at BC (+4.1 ps) from a write data register to a hit-buffer
-macro. The worst setup path of ``tgr_ingress`` (+12.2 ps at WC) runs from
-``i_free_count`` to a steer register, the choice of the group with the most
-free entries. That layout predates the reordered arbiter. The arbiter now
-places the requests and the ingress selects the record of each grant
-position before the free counts arrive, so from ``i_free_count`` only the
-able set, the place of each group among the able groups and a four-way
-record select lie ahead of a steer record register. The grant count still
-depends on the free counts and feeds the steer valid registers and the
-arbiter pointer.
+macro. ``tgr_ingress`` was laid out again with the reordered arbiter
+(``NUM_CORES=3``). The arbiter places the requests and the ingress selects
+the record of each grant position before the free counts arrive, so from
+``i_free_count`` only the able set, the place of each group among the able
+groups and a four-way record select lie ahead of a steer record register.
+The worst setup path at WC (+290.0 ps) now runs from ``i_free_count``
+through the grant limit to the output register of a column-group port. The
+layout before, with the late-count fix and the arbiter that numbered the
+grants in port order, missed setup by 44.2 ps at WC on the path from
+``i_free_count`` through the arbiter to a steer register, and release 1.0
+met it by +12.2 ps.
 
 Before placement, ``make -C syn unit-ports unit-timing
 PORT_UNITS=tgr_ingress`` gives the worst input path of the unit from
@@ -1513,17 +1516,18 @@ Layout of ``tgr_agg``
 
 Each unit of ``tgr_agg`` was laid out alone at full size with ``make pnr``,
 from the sources in the fingerprint of its port report, which are those
-committed with this document. ``tgr_agg_in``, ``tgr_agg_src`` and
-``tgr_agg_mode`` were laid out with ``NUM_CORES=2`` after the input stage
-was added. The change to ``tgr_agg_mode`` is in an assertion only, and its
-figures came out as before. The columns are those of Layout of units,
+committed with this document. ``tgr_agg_src`` was laid out with
+``NUM_CORES=2`` after the input stage was added, and ``tgr_agg_in`` and
+``tgr_agg_mode`` with ``NUM_CORES=3`` after the quiet count of the stage.
+The change to ``tgr_agg_mode`` is in an assertion only, and its figures came
+out as before. The columns are those of Layout of units,
 and the figures come from ``make pnr`` and from ``make -C syn pnr-sta``,
 which ``make pnr`` calls on each unit.
 
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 Unit           Cells   Macros  Core area   Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
-tgr_agg_in     1,043   0       294 um2     0                  +925.7 ps  +39.6 ps  +1,200.0 ps  +19.0 ps  81            113.6 ps              9.0 ps    passed
+tgr_agg_in     1,034   0       274 um2     0                  +882.0 ps  +35.1 ps  +1,196.4 ps  +18.3 ps  70            109.5 ps              8.9 ps    passed
 tgr_agg_src    13,204  0       4,315 um2   0                  +400.3 ps  +42.8 ps  +660.2 ps    +12.7 ps  223           163.3 ps              16.2 ps   passed
 tgr_agg_merge  1,063   0       187 um2     0                  +337.3 ps  +38.3 ps  +612.9 ps    +20.1 ps  76            90.5 ps               6.2 ps    passed
 tgr_agg_bond   8,273   0       2,640 um2   0                  +503.9 ps  +41.1 ps  +751.6 ps    +19.4 ps  477           138.0 ps              16.1 ps   passed
@@ -1532,7 +1536,7 @@ tgr_agg_csr    3,408   0       1,074 um2   0                  +471.9 ps  +40.6 p
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 
 The worst setup path at WC runs from an input in every unit: in
-``tgr_agg_in`` from ``i_ready`` to a control register, in ``tgr_agg_src``
+``tgr_agg_in`` from ``i_ready`` to an entry register, in ``tgr_agg_src``
 from ``i_block`` to a FIFO slot, in ``tgr_agg_merge`` from
 ``i_head_valid`` to ``o_pop``, in ``tgr_agg_bond`` from ``i_ind_valid`` to a
 stage register, in ``tgr_agg_mode`` from ``i_src_raw`` to the command
