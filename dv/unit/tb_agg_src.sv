@@ -54,6 +54,7 @@ module tb_agg_src;
   int reset_aborts = 0;
   int errors_seen = 0;
   int ind_blocks = 0;
+  int reset_lane_blocks = 0;
   int dropped = 0;
   int full_stalls = 0;
   int cut_through_frames = 0;
@@ -287,10 +288,10 @@ module tb_agg_src;
 
   // Model: ready offered to the instance
   // A block bound for the lane passes straight through, so the lane ready
-  // decides.
+  // decides, in a source reset too. Only the FIFO is closed by it.
   function automatic bit model_ready();
-    if (!rst_n || !src_rst_n) return 0;
-    if (raw) return raw_to_fifo ? (model_fifo.size() < SRC_DEPTH) : ind_ready;
+    if (!rst_n) return 0;
+    if (raw) return raw_to_fifo ? (src_rst_n && model_fifo.size() < SRC_DEPTH) : ind_ready;
     unique case (scr_route)
       SCR_LANE: return ind_ready;
       SCR_DROP: return 1;
@@ -313,7 +314,7 @@ module tb_agg_src;
   // Compare the outputs decoded from the offered block
   function automatic void check_passed_through();
     bit expect_ind;
-    expect_ind = valid && rst_n && src_rst_n && model_to_lane();
+    expect_ind = valid && model_to_lane();
     check(ind_valid == expect_ind, $sformatf("independent valid %0d, model %0d", ind_valid,
                                              expect_ind));
     if (ind_valid && expect_ind) begin
@@ -342,11 +343,12 @@ module tb_agg_src;
     if (offer_taken) begin
       valid = 1'b0;
     end
-    if (!valid && pending.size() != 0 && src_rst_n && $urandom_range(0, 99) < valid_percent) begin
+    if (!valid && pending.size() != 0 && (src_rst_n || model_to_lane()) &&
+        $urandom_range(0, 99) < valid_percent) begin
       valid = 1'b1;
       block = pending[0];
     end
-    if (!src_rst_n) begin
+    if (!src_rst_n && !model_to_lane()) begin
       valid = 1'b0;
     end
 
@@ -393,6 +395,11 @@ module tb_agg_src;
         model_fifo.delete();
         model_open = 0;
         if (model_started) model_fifo.push_back(abort_block(ABORT_SOURCE_RESET));
+      end
+      if (take && !src_rst_n) begin
+        check(model_to_lane() && ind_valid && ind_ready, "block taken in a source reset");
+        ind_blocks++;
+        reset_lane_blocks++;
       end else if (take) begin
         if (model_to_lane()) begin
           check(ind_valid && ind_ready, "lane block taken without the lane");
@@ -693,6 +700,19 @@ module tb_agg_src;
     ind_ready_percent = 100;
     run(3);
     check(pending.size() == 0 && !ind_valid, "every independent block taken");
+
+    // Scrambled blocks keep going to the lane in a source reset
+    taken_before = reset_lane_blocks;
+    ind_ready_percent = 30;
+    src_rst_n = 1'b0;
+    add_traffic(10, 30, 6);
+    drain_input();
+    src_rst_n = 1'b1;
+    ind_ready_percent = 100;
+    run(2);
+    check(reset_lane_blocks - taken_before >= 10, $sformatf(
+          "%0d scrambled blocks passed to the lane in a source reset, expected at least 10",
+          reset_lane_blocks - taken_before));
 
     scr_route = SCR_HOLD;
     pending.push_back(data_block());
