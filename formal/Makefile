@@ -14,7 +14,7 @@ SOURCES := listpath.sby files.f tgr_formal_listpath.sv $(wildcard $(ROOT)/rtl/*.
 RESULTS := $(foreach p,$(PROPERTIES),$(BUILD)/$(p).result) $(BUILD)/sva_twins.result
 
 # Count the results of $(1), a missing one as a failure
-count_results = passed=0; failed=0; \
+count_results = passed=0; failed=0; known=0; \
   for result in $(1); do \
     if [ -f $$result ]; then \
       line=$$(cat $$result); \
@@ -22,9 +22,13 @@ count_results = passed=0; failed=0; \
       line="FAIL  $$(basename $$result .result)  no result"; \
     fi; \
     echo "formal: $$line"; \
-    case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+    case "$$line" in \
+      PASS*) passed=$$((passed + 1));; \
+      KNOWN*) known=$$((known + 1));; \
+      *) failed=$$((failed + 1));; \
+    esac; \
   done; \
-  echo "formal: $$passed passed, $$failed failed"; \
+  echo "formal: $$passed passed, $$failed failed$$( [ $$known -eq 0 ] || echo ", $$known known")"; \
   test $$failed -eq 0
 
 .PHONY: all clean
@@ -33,7 +37,7 @@ count_results = passed=0; failed=0; \
 all:
 	@mkdir -p $(BUILD)
 	@rm -f $(RESULTS)
-	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES) $(AGG_PROPERTIES) $(AGG_COVER_TASKS)) sby tasks and the Verilator twins, logs in build/formal"
+	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES) $(AGG_PROPERTIES) $(AGG_COVER_TASKS) $(AGG_IN_TASKS) covers $(AGG_IN_KNOWN)) sby tasks and the Verilator twins, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(RESULTS) || true
 	@$(call count_results,$(RESULTS))
 
@@ -347,3 +351,66 @@ $(BUILD)/agg_twins.result: $(AGG_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_agg.sv
 	else \
 	  echo "FAIL  agg_twins  $$detail, failing seeds$$failed, see build/formal/agg_sim" > $@; \
 	fi
+
+# Input stage proofs
+
+AGG_IN_TASKS := prove bmc
+AGG_IN_KNOWN := visible
+AGG_IN_SOURCES := agg_in.sby agg_in.f tgr_formal_agg_in.sv $(ROOT)/rtl/tgr_agg_pkg.sv \
+  $(ROOT)/rtl/tgr_agg_in.sv
+AGG_IN_COVERS := $(shell sed -n 's/^ *f_\([a-z_]*\) : cover.*/\1/p' tgr_formal_agg_in.sv)
+AGG_IN_RESULTS := $(foreach t,$(AGG_IN_TASKS) covers $(AGG_IN_KNOWN),$(BUILD)/agg_in_$(t).result)
+RESULTS += $(AGG_IN_RESULTS)
+
+# Prove one input stage task
+# A known failure must fail an assertion, and then counts as known. Any other
+# end of it counts as a failure, and a pass as a pass.
+$(foreach t,$(AGG_IN_TASKS) $(AGG_IN_KNOWN),$(BUILD)/agg_in_$(t).result): \
+  $(BUILD)/agg_in_%.result: $(AGG_IN_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting agg_in_$*"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/agg_in_$* agg_in.sby $* > $(BUILD)/agg_in_$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	mode=$$(sed -n 's/^$*: mode //p' agg_in.sby); \
+	depth=$$(sed -n 's/^$*: depth //p' agg_in.sby); \
+	engine=$$(sed -n 's/^$*: \(smtbmc\|abc\|btor\) /\1 /p' agg_in.sby); \
+	status=$$(cut -d' ' -f1 $(BUILD)/agg_in_$*/status 2>/dev/null); \
+	where=$$(grep -m1 -o "Assert failed in .*\|failed assertion .*" $(BUILD)/agg_in_$*/logfile.txt 2>/dev/null); \
+	detail="$$mode$${depth:+ depth $$depth}, $$engine, $$seconds s"; \
+	if [ "$$status" = PASS ]; then \
+	  echo "PASS  agg_in_$*  $$detail" > $@; \
+	elif [ -n "$(filter $*,$(AGG_IN_KNOWN))" ] && [ "$$status" = FAIL ] && [ -n "$$where" ]; then \
+	  echo "KNOWN  agg_in_$*  $$detail, known failure: $$where" > $@; \
+	else \
+	  echo "FAIL  agg_in_$*  $$detail, status $${status:-none} $$where, see build/formal/agg_in_$*" > $@; \
+	fi; \
+	echo "formal: finished agg_in_$* ($${status:-no status}, $$seconds s)"
+
+# Search the input stage covers
+# Every cover must be reached below the depth of the bounded task, so that
+# the bounded check also sees the state.
+$(BUILD)/agg_in_covers.result: $(AGG_IN_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting agg_in_covers"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/agg_in_covers agg_in.sby covers > $(BUILD)/agg_in_covers.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	log=$(BUILD)/agg_in_covers/logfile.txt; \
+	status=$$(cut -d' ' -f1 $(BUILD)/agg_in_covers/status 2>/dev/null); \
+	limit=$$(sed -n 's/^bmc: depth //p' agg_in.sby); \
+	steps=""; missing=""; beyond=""; \
+	for cover in $(AGG_IN_COVERS); do \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\) at .*[ .]f_'$$cover'$$/\1/p' $$log 2>/dev/null | head -n 1); \
+	  if [ -z "$$step" ]; then missing="$$missing $$cover"; continue; fi; \
+	  steps="$${steps:+$$steps,} $$cover $$step"; \
+	  if [ -z "$$limit" ] || [ $$step -ge $$limit ]; then beyond="$$beyond $$cover"; fi; \
+	done; \
+	depth=$$(sed -n 's/^covers: depth //p' agg_in.sby); \
+	detail="cover depth $$depth, $$seconds s, steps$${steps:- none}"; \
+	if [ "$$status" = PASS ] && [ -n "$(strip $(AGG_IN_COVERS))" ] && [ -z "$$missing" ] && [ -z "$$beyond" ]; then \
+	  echo "PASS  agg_in_covers  $$detail" > $@; \
+	else \
+	  echo "FAIL  agg_in_covers  $$detail, status $${status:-none}, unreached$${missing:- none}, beyond the bmc depth$${beyond:- none}, see build/formal/agg_in_covers" > $@; \
+	fi; \
+	echo "formal: finished agg_in_covers ($${status:-no status}, $$seconds s)"

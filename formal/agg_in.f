@@ -1,0 +1,3 @@
+tgr_agg_pkg.sv
+tgr_agg_in.sv
+tgr_formal_agg_in.sv
