@@ -466,7 +466,8 @@ cover the fresh range, the prefetch pool and the pipeline, but not the
 linked lists.
 
 ``make formal`` prints one line per property with its result, mode, depth,
-engine and time, then ``N passed, M failed``. A task that ends without a
+engine and time, then ``N passed, M failed``, and the number of known
+failures when there are any. A task that ends without a
 status, with an error or with an undecided result is counted as failed. A
 failing task leaves its trace in ``build/formal/<property>/engine_0``.
 
@@ -1072,12 +1073,180 @@ Left out
   it.
 - The mode controller, the register file and their counters.
 
+Input stage
+-----------
+
+``tgr_agg_in`` is checked alone against a model of the stage written from
+its specification (the ``tgr_agg_in`` section of the microarchitecture and
+Input stage in the ``tgr_quad`` chapter of the interface specification).
+The main proof is unbounded.
+
+Harness
+~~~~~~~
+
+``formal/tgr_formal_agg_in.sv`` connects one stage to free inputs and shapes
+them as the instance lane rules require:
+
+=====================  ======================================================
+Channel                How the harness drives it
+=====================  ======================================================
+Instance block         Any block, offered in any cycle and held unchanged
+                       until it is taken. An instance reset clears the offer,
+                       and no block is offered while it lasts. ``i_valid``
+                       and the transfer are closed in a core reset of
+                       ``tgr_agg``, as ``tgr_agg`` closes them.
+Level ``i_raw``        Free in an instance reset. Otherwise it may change
+                       only when no block is offered in the cycle before the
+                       change or in the cycle after it. This is the looser
+                       reading of the rule that ``o_lane_raw`` changes only
+                       in a cycle without an offer, and it is needed to
+                       take a scrambled block behind a raw one.
+Staged ready           Free in every cycle.
+Resets                 ``i_rst_n`` is low in the first cycle. After it, both
+                       resets are free.
+=====================  ======================================================
+
+The model keeps the count and raw marks of the stage entries, the level
+registered at the last edge, the quiet count and the hidden cycle. It pops
+the head when the stage shows it and ``i_ready`` is high, appends the mark
+of every block taken, and in an instance reset drops the raw marks and keeps
+the scrambled ones in order. A scrambled entry that moves up over a dropped
+raw head is hidden for one cycle. The quiet count is loaded with
+``BLOCK_CYCLES - 2`` when a scrambled head leaves and counts down to zero.
+
+One block is followed through the stage. The solver picks it when it is
+taken and the harness records its content, its mark and the number of
+entries ahead of it. That number goes down with every pop and every entry
+ahead that an instance reset drops, and the block leaves when it is popped
+with nothing ahead. If the stage lost, doubled or reordered a block, a trace
+that follows the block behind the fault fails order_ok or head_ok.
+
+Properties
+~~~~~~~~~~
+
+===========  ================================================================
+Property     Statement
+===========  ================================================================
+order_ok     The followed block leaves with its content and mark. Taken with
+             head_ok and shown_ok, every block taken leaves exactly once and
+             in order, except a raw block dropped in an instance reset, and
+             no scrambled block is dropped.
+head_ok      While the followed block is the head and ``o_valid`` is high,
+             ``o_block`` is the followed block.
+shown_ok     ``o_valid`` is high only when the model holds a block that is
+             not hidden. It is low with a block in the model only in a
+             hidden cycle or in the cycle after an instance reset dropped a
+             block.
+level_ok     ``o_raw`` is the mark of the head when the model holds a block,
+             and the registered level otherwise.
+ready_ok     ``o_ready`` equals the ready rule on the model state: an entry
+             free when the registered level is raw, and an empty stage with
+             a quiet count of zero when it is scrambled. ``o_ready`` is thus
+             a function of registered state.
+room_ok      No block is taken into a full stage.
+hold_ok      A head that is offered and not taken in a cycle with
+             ``i_src_rst_n`` high is offered unchanged, with its mark, in the
+             next cycle.
+valid_ok     ``o_valid`` is high exactly when the model holds a block that
+             is not hidden. This is a known failure (see Findings).
+===========  ================================================================
+
+Each property is an immediate assertion, ``CHECK_STAGE`` selects all but
+valid_ok, and ``CHECK_VISIBLE`` selects valid_ok. The assertions inside
+``tgr_agg_in`` are not part of the proof, because ``read_slang`` defines
+``SYNTHESIS``.
+
+Tasks and results
+~~~~~~~~~~~~~~~~~
+
+The covers show that the states of the properties are reachable, each below
+the depth of the bounded task:
+
+===================  ====  ==================================================
+Cover                Step  State
+===================  ====  ==================================================
+raw_left_in_reset    2     A raw head leaves in the first cycle of an
+                           instance reset.
+raw_dropped          3     The followed block is dropped in an instance
+                           reset.
+full                 3     Both entries are full.
+quiet_hold           3     A block is offered to an empty stage at the
+                           scrambled level, and the quiet count holds the
+                           ready low.
+scrambled_kept       4     The followed block is scrambled, is kept across
+                           an instance reset, and leaves.
+moved_up             5     The followed scrambled block moves up over a
+                           dropped raw head and is hidden.
+second_left          5     The followed block, taken behind another, leaves.
+===================  ====  ==================================================
+
+The times below were measured by the result targets of ``make formal``,
+two jobs in parallel, at a load average of 3 to 8.5. The whole target took 8
+minutes 54 seconds in that run. Every input stage task has a time-out of
+540 s.
+
+=================  ======  =====  ===============  ======  ====
+Task               Mode    Depth  Engine           Result  Time
+=================  ======  =====  ===============  ======  ====
+agg_in_prove       prove          abc pdr          PASS    1 s
+agg_in_bmc         bmc     20     smtbmc bitwuzla  PASS    7 s
+agg_in_covers      cover   12     smtbmc bitwuzla  PASS    1 s
+agg_in_visible     bmc     12     smtbmc bitwuzla  known   0 s
+=================  ======  =====  ===============  ======  ====
+
+``abc pdr`` proves every property of ``CHECK_STAGE`` for all depths, with no
+invariants written for it. The bounded task checks the same properties with
+a second engine to depth 20. k-induction (``mode prove`` with ``smtbmc
+bitwuzla``) was also tried at k = 4, 8 and 16, and each step failed on
+states that reset cannot reach, so it is not a make target.
+
+Twelve changes to ``tgr_agg_in`` were made one at a time in a copy, and
+``agg_in_prove`` and ``agg_in_bmc`` failed on each of them: no hidden cycle,
+scrambled entries dropped, raw entries kept, no shift at a pop, a pop that
+leaves its entry behind, a block taken into entry 0 over the head, a block
+taken behind the head with stale content, the mark taken from the
+registered level, ``o_raw`` from the level alone, a quiet count one short,
+a ready that ignores a full stage, and a ready gated by ``i_src_rst_n``.
+
+Findings
+~~~~~~~~
+
+The stage hides a scrambled head that did not move. When the head is
+scrambled and a raw block behind it is dropped in an instance reset,
+``o_valid`` is low in the next cycle and then high again with the same
+block. The specification hides only a scrambled entry that moves up over a
+dropped raw head, and lets a valid fall before its transfer only where a
+core reset clears it. ``agg_in_visible`` fails valid_ok in step 5 on this
+trace: a scrambled block is taken into the empty stage, the level turns raw,
+a raw block is taken behind it while ``i_ready`` stays low, and
+``i_src_rst_n`` falls for one cycle. The task runs as a known failure.
+``make formal`` counts it apart and does not fail on it, but it counts any
+other end of the task as a failure, and a pass as a pass.
+
+With the looser reading of the lane rule, a scrambled block can be taken
+behind a raw head, because the ready follows the level of the cycle before
+the take (cover moved_up). Read strictly, so that the level changes only in
+a cycle without an offer, the rule lets a scrambled block into an empty
+stage only, and a cover run with that reading did not reach moved_up within
+depth 12. A conforming instance then sees a hidden head only in the case
+above.
+
+Left out
+~~~~~~~~
+
+- Blocks offered during an instance reset, which the lane rules of the
+  instance exclude.
+- The routing by ``tgr_agg_src`` and the lane timing. ``i_ready`` is free,
+  so a raw head may also leave toward the FIFO in the first cycle of an
+  instance reset.
+- A simulation twin with the assertions inside ``tgr_agg_in`` active.
+
 Run times and time-outs
 -----------------------
 
 A task that reaches its time-out fails. The time-out is 480 s for the
-list-path tasks and 540 s for the trigger-path, merge and bond tasks of
-``make formal``, and
+list-path tasks and 540 s for the trigger-path, merge, bond and input stage
+tasks of ``make formal``, and
 30 minutes for the covers task and the proofs of ``make formal-deep``. Each
 task of ``make formal`` should take no more than about a third of its
 time-out when it runs on a lightly loaded machine, so that a loaded
