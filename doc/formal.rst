@@ -1148,7 +1148,7 @@ hold_ok      A head that is offered and not taken in a cycle with
              ``i_src_rst_n`` high is offered unchanged, with its mark, in the
              next cycle.
 valid_ok     ``o_valid`` is high exactly when the model holds a block that
-             is not hidden. This is a known failure (see Findings).
+             is not hidden.
 ===========  ================================================================
 
 Each property is an immediate assertion, ``CHECK_STAGE`` selects all but
@@ -1191,7 +1191,7 @@ Task               Mode    Depth  Engine           Result  Time
 agg_in_prove       prove          abc pdr          PASS    1 s
 agg_in_bmc         bmc     20     smtbmc bitwuzla  PASS    7 s
 agg_in_covers      cover   12     smtbmc bitwuzla  PASS    1 s
-agg_in_visible     bmc     12     smtbmc bitwuzla  known   0 s
+agg_in_visible     bmc     12     smtbmc bitwuzla  PASS    0 s
 =================  ======  =====  ===============  ======  ====
 
 ``abc pdr`` proves every property of ``CHECK_STAGE`` for all depths, with no
@@ -1211,25 +1211,24 @@ a ready that ignores a full stage, and a ready gated by ``i_src_rst_n``.
 Findings
 ~~~~~~~~
 
-The stage hides a scrambled head that did not move. When the head is
-scrambled and a raw block behind it is dropped in an instance reset,
-``o_valid`` is low in the next cycle and then high again with the same
-block. The specification hides only a scrambled entry that moves up over a
-dropped raw head, and lets a valid fall before its transfer only where a
-core reset clears it. ``agg_in_visible`` fails valid_ok in step 5 on this
-trace: a scrambled block is taken into the empty stage, the level turns raw,
-a raw block is taken behind it while ``i_ready`` stays low, and
-``i_src_rst_n`` falls for one cycle. The task runs as a known failure.
-``make formal`` counts it apart and does not fail on it, but it counts any
-other end of the task as a failure, and a pass as a pass.
+The first version of the stage hid a scrambled head that did not move.
+When the head was scrambled and a raw block behind it was dropped in an
+instance reset, ``o_valid`` was low in the next cycle and then high again
+with the same block, although the specification hides only a scrambled
+entry that moves up over a dropped raw head. ``agg_in_visible`` failed
+valid_ok in step 5 on this trace: a scrambled block taken into the empty
+stage, the level turning raw, a raw block taken behind it while ``i_ready``
+stayed low, and ``i_src_rst_n`` low for one cycle. The stage now hides its
+head only when it moved up, and the task passes. ``make formal`` can still
+run a task as a known failure (``AGG_IN_KNOWN`` in ``formal/Makefile``), which
+it counts apart only when the task fails an assertion.
 
 With the looser reading of the lane rule, a scrambled block can be taken
 behind a raw head, because the ready follows the level of the cycle before
 the take (cover moved_up). Read strictly, so that the level changes only in
 a cycle without an offer, the rule lets a scrambled block into an empty
 stage only, and a cover run with that reading did not reach moved_up within
-depth 12. A conforming instance then sees a hidden head only in the case
-above.
+depth 12.
 
 Left out
 ~~~~~~~~

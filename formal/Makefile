@@ -354,8 +354,8 @@ $(BUILD)/agg_twins.result: $(AGG_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_agg.sv
 
 # Input stage proofs
 
-AGG_IN_TASKS := prove bmc
-AGG_IN_KNOWN := visible
+AGG_IN_TASKS := prove bmc visible
+AGG_IN_KNOWN :=
 AGG_IN_SOURCES := agg_in.sby agg_in.f tgr_formal_agg_in.sv $(ROOT)/rtl/tgr_agg_pkg.sv \
   $(ROOT)/rtl/tgr_agg_in.sv
 AGG_IN_COVERS := $(shell sed -n 's/^ *f_\([a-z_]*\) : cover.*/\1/p' tgr_formal_agg_in.sv)

@@ -86,8 +86,8 @@ module tgr_agg_in
   end
 
   // Wait for the next lane slot after a scrambled block leaves
-  // A scrambled block is taken only into an empty stage and no earlier than
-  // the lane can take it. The instance keeps its lane full with idles, so a
+  // After a scrambled level a block is taken only into an empty stage, and
+  // no earlier than the lane can take it. The instance keeps its lane full with idles, so a
   // block taken sooner would fix its content early, and a header arriving
   // meanwhile would wait a whole block time longer than on a released
   // instance.
@@ -114,7 +114,7 @@ module tgr_agg_in
       valid_r <= valid_nxt;
       ready_r <= i_raw ? !valid_nxt[ENTRIES-1] : (!valid_nxt[0] && (quiet_nxt == '0));
       level_r <= i_raw;
-      hide_r  <= (moved_valid != keep);
+      hide_r  <= moved_valid[0] && !keep[0] && keep[1];
       quiet_r <= quiet_nxt;
     end
   end
