@@ -1042,10 +1042,13 @@ Core reset of an instance
 
 The receiver is told of every core reset of an instance, as it is of those of
 ``tgr_agg``. On lane ``k`` the notice of a core reset of instance ``k`` falls
-after every block of instance ``k`` that ``tgr_agg`` took before the reset
-and sends on lane ``k``, and after every block that the lane offered up to
-and including the first cycle of the reset. It falls before every other
-block that the lane offers. The blocks of the instance that the input stage
+at the later of two points: after the last block that the lane offered up
+to and including the first cycle of the reset, and after the last block of
+instance ``k`` that ``tgr_agg`` took before the reset and sends on lane
+``k``. Every later block of the lane follows the notice. A block that the
+lane makes itself between these two points, such as the last marker round
+of a Leave in front of a held scrambled block, therefore comes before the
+notice. The blocks of the instance that the input stage
 or the lane register still holds at the reset were handed over before it
 and decode normally, so an event whose trailer is among those blocks is
 complete.

@@ -1084,7 +1084,7 @@ module tb_bond_rx
   // Queue the oldest notice of a lane behind the blocks that go ahead of it
   // A notice falls after every block that the lane offered up to the first
   // cycle of the reset and every block of the instance handed over before
-  // the reset, and before every other block.
+  // the reset, whichever comes later, and before every later block.
   function automatic void place_notice(int lane);
     entry_t entry;
     entry.sync = 2'b00;
@@ -1159,9 +1159,13 @@ module tb_bond_rx
           end
           entry.notice  = 0;
           entry.measure = measure;
+          // A block that the lane makes itself goes ahead of the notice
+          // while a scrambled block handed over before the reset is held
           while (notices[k].size() != 0 && !ahead_of(
               notices[k][0], entry.offer_cycle, offer_matched[k], offer_number[k]
-          )) begin
+          ) && (offer_matched[k] || !held_before(
+              k, notices[k][0]
+          ))) begin
             place_notice(k);
           end
           if (notices[k].size() != 0 && entry.offer_cycle > notices[k][0].reset_cycle) held_ahead++;
