@@ -1025,19 +1025,18 @@ are:
 =====================================================================  ===========  ========================
 Chain                                                                  Margin       Measured by
 =====================================================================  ===========  ========================
-``i_rst_n`` through agg_src (source reset) to agg_in.i_ready           +273.1 ps    ``make -C syn boundary``
-agg_in.o_raw through agg_src to agg_bond.i_ind_valid                   +291.6 ps    ``make -C syn boundary``
-``i_agg_rst_n`` through agg_src to agg_in.i_ready                      +302.1 ps    ``make -C syn boundary``
-``i_rst_n`` through lane (valid) to agg_in.i_valid                     +324.5 ps    ``make -C syn boundary``
-agg_in.o_valid through agg_src to agg_bond.i_ind_valid                 +336.6 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (valid) to agg_in.i_valid                     +286.5 ps    ``make -C syn boundary``
+``i_rst_n`` through agg_src (source reset) to agg_in.i_ready           +290.7 ps    ``make -C syn boundary``
+agg_in.o_raw through agg_src to agg_bond.i_ind_valid                   +301.8 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through agg_src to agg_in.i_ready                      +319.7 ps    ``make -C syn boundary``
+agg_in.o_valid through agg_src to agg_bond.i_ind_valid                 +342.4 ps    ``make -C syn boundary``
 agg_src.o_head_valid through agg_merge to agg_src.i_pop                +373.6 ps    ``make -C syn boundary``
-``i_rst_n`` through lane (raw) to agg_in.i_raw                         +401.7 ps    ``make -C syn boundary``
-``i_agg_rst_n`` through lane (raw) to agg_in.i_raw                     +405.3 ps    ``make -C syn boundary``
-agg_in.o_raw through agg_src to agg_bond.i_ind                         +435.0 ps    ``make -C syn boundary``
+``i_rst_n`` through lane (raw) to agg_in.i_raw                         +375.6 ps    ``make -C syn boundary``
+``i_agg_rst_n`` through lane (raw) to agg_in.i_raw                     +379.2 ps    ``make -C syn boundary``
 =====================================================================  ===========  ========================
 
-``tgr_agg_in`` routes with a worst setup slack of +882.0 ps and a worst hold
-slack of +18.3 ps, and ``tgr_agg_src`` with +400.3 ps and +12.7 ps (WC,
+``tgr_agg_in`` routes with a worst setup slack of +893.8 ps and a worst hold
+slack of +21.1 ps, and ``tgr_agg_src`` with +400.3 ps and +12.7 ps (WC,
 ``logs/6_report.json`` of ``make -C syn pnr``). The staged level leaves
 ``tgr_agg_in`` through the multiplexer between the mark of the head and the
 registered level, and this output starts the tightest chain that begins at
@@ -1518,7 +1517,9 @@ Each unit of ``tgr_agg`` was laid out alone at full size with ``make pnr``,
 from the sources in the fingerprint of its port report, which are those
 committed with this document. ``tgr_agg_src`` was laid out with
 ``NUM_CORES=2`` after the input stage was added, and ``tgr_agg_in`` and
-``tgr_agg_mode`` with ``NUM_CORES=3`` after the quiet count of the stage.
+``tgr_agg_mode`` with ``NUM_CORES=3`` after the quiet count of the stage,
+``tgr_agg_in`` once more with ``NUM_CORES=4`` after the fix of its hidden
+head.
 The change to ``tgr_agg_mode`` is in an assertion only, and its figures came
 out as before. The columns are those of Layout of units,
 and the figures come from ``make pnr`` and from ``make -C syn pnr-sta``,
@@ -1527,7 +1528,7 @@ which ``make pnr`` calls on each unit.
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 Unit           Cells   Macros  Core area   Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
-tgr_agg_in     1,034   0       274 um2     0                  +882.0 ps  +35.1 ps  +1,196.4 ps  +18.3 ps  70            109.5 ps              8.9 ps    passed
+tgr_agg_in     966     0       264 um2     0                  +893.8 ps  +43.8 ps  +1,200.4 ps  +21.1 ps  70            108.8 ps              8.9 ps    passed
 tgr_agg_src    13,204  0       4,315 um2   0                  +400.3 ps  +42.8 ps  +660.2 ps    +12.7 ps  223           163.3 ps              16.2 ps   passed
 tgr_agg_merge  1,063   0       187 um2     0                  +337.3 ps  +38.3 ps  +612.9 ps    +20.1 ps  76            90.5 ps               6.2 ps    passed
 tgr_agg_bond   8,273   0       2,640 um2   0                  +503.9 ps  +41.1 ps  +751.6 ps    +19.4 ps  477           138.0 ps              16.1 ps   passed
