@@ -62,7 +62,7 @@ for software are in [sw/tgr_regs.h](sw/tgr_regs.h).
 | `rtl/` | RTL with `tgr_top.f` (simulation build) and `tgr_top_asap7.f` (ASAP7 macro build) of the instance, `tgr_agg.f` of the companion block and `tgr_quad.f` and `tgr_quad_asap7.f` of the chip-level core |
 | `rtl/prim/` | RAM wrappers, FIFO, skid buffer, arbiter, voted register, SECDED |
 | `dv/` | unit and top-level testbenches, reference model, test list, Murphi models, mutants; `dv/agg/` and `dv/quad/` hold the benches of `tgr_agg` and `tgr_quad` and the receiver model of the bonded lanes |
-| `formal/` | SymbiYosys proofs of the list path, the trigger path and the merge and bond of `tgr_agg` |
+| `formal/` | SymbiYosys proofs of the list path, the trigger path, the input stage of `tgr_agg` and its merge and bond |
 | `doc/` | specification, microarchitecture, design review, test plan, verification reports |
 | `syn/` | flow configuration, constraints and macro simulation models |
 | `sw/` | C register header |
@@ -97,12 +97,12 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 38 planted one-line faults, each against its test | yes |
-| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, frame order through the merge and the bond, and the simulation twins of every property | yes |
+| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
 | `make synth` | synthesis of the full instance `tgr_top` on ASAP7 and its timing before placement, or of `tgr_quad` with `SYNTH_TOP=tgr_quad` | no |
-| `make pnr` | the flow unit by unit to a routed layout, the ten units of `tgr_top` and then the five units of `tgr_agg` | no |
+| `make pnr` | the flow unit by unit to a routed layout, the ten units of `tgr_top` and then the six units of `tgr_agg` | no |
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy,
 bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
@@ -117,19 +117,21 @@ LATE_HITS and LOST_HITS, although the specification counts every late record
 and keeps the counters through a core reset. `tgr_ingress` now registers
 its late count without a reset, so the count of that record still reaches
 the register file, and `core_reset_sweep` and `core_reset_random` check it.
-The fix goes into release 1.1 of the instance, which also needs
-`tgr_ingress` to close again in layout (see known issues). To shorten the
-failing path, the arbiter of `tgr_ingress` now orders the requests before
-the free counts arrive, so that only the position of each group among the
-able groups selects its record late in the cycle.
+The fix goes into release 1.1 of the instance. With the fix, the first
+layout of `tgr_ingress` missed setup by 44.2 ps on the path from the free
+counts through the port arbiter to the steer registers. The arbiter now
+orders the requests before the free counts arrive, so that only the
+position of each group among the able groups selects its record late in the
+cycle, and `tgr_ingress` closes again with +290.0 ps of setup slack.
 
 Every feature of the instance is in the RTL and exercised at the top level,
 and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
 tests and says where a check is made only in a unit test. The known issues
 below hold no data corruption and no hang. With the shipped flow, the ten
-units of `tgr_top` closed with `make pnr` on the RTL of release 1.0, and
-`make -C syn boundary` checks the 92 chains between them from the committed
-port reports, all of which fit on the reports of release 1.0. Every unit port is timed from the clock at a reference flop of
+units of `tgr_top` close with `make pnr`, nine of them on the RTL of release
+1.0 and `tgr_ingress` on the RTL as committed, and `make -C syn boundary`
+checks the 92 chains between them from the committed port reports, all of
+which fit. Every unit port is timed from the clock at a reference flop of
 the unit, and the top-level clock tree must balance these flops within 50 ps
 (see Constraints in [doc/implementation.rst](doc/implementation.rst)). The
 figures below were measured on the RTL of the instance as committed, with
@@ -156,9 +158,9 @@ and the section below says what is still missing.
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms, on the RTL before the reordered ingress arbiter | `make coverage` |
 | Mutants | every one killed or proved equivalent | 37 of 38 killed (the 8 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants`, and for the row of `tgr_agg_in` alone `bash dv/mutants/run.sh --table FILE --units agg --jobs 1` with a table of that row |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, on the RTL of release 1.0: `tgr_ingress` (+12.2 ps, +15.0 ps, 334, 24.2 ps), `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL as committed (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Chains between the units of `tgr_top` | every chain checked and fits | On the reports of release 1.0, 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +86.3 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
+| Chains between the units of `tgr_top` | every chain checked and fits | On the committed reports, 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +78.7 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL as committed, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
@@ -177,7 +179,10 @@ simulation twins. The 80-cycle trailer bound with a full queue is checked in
 simulation only. Frames through the source FIFOs (four blocks deep), the
 merge and the bond are proved never interleaved and in order, to 12 steps
 on the merged stream and to 22 on the lanes, where a frame ends in its
-second round, in `make formal`. The two Murphi models of
+second round, in `make formal`. The input stage of `tgr_agg` is proved by
+`abc pdr` for every depth to pass each block it takes exactly once and in
+order, to drop only raw blocks and only in an instance reset, and to drive
+its ready from registers. The two Murphi models of
 `make model` explore about 2.5 million and 1.3 million states. The details
 are in [doc/formal.rst](doc/formal.rst) and [doc/model_check.rst](doc/model_check.rst).
 The synthesis figures are taken before placement, without wire loads, and
@@ -186,15 +191,18 @@ The synthesis figures are taken before placement, without wire loads, and
 ## Bonded shared lanes
 
 ```
- 4 x tgr_top --(blocks, raw level)--> tgr_agg_src x4 --> tgr_agg_merge --> tgr_agg_bond --> 4 lanes
+ 4 x tgr_top --(blocks, raw level)--> tgr_agg_in x4 --> tgr_agg_src x4 --> tgr_agg_merge --> tgr_agg_bond --> 4 lanes
       ^  i_lane_raw                          ^                                   ^
       +------------- tgr_agg_mode <-- tgr_agg_csr (MODE, AM_PERIOD, counters) <-- APB
 ```
 
 `tgr_quad` holds four instances and `tgr_agg`, one APB port (the address bits
 above the instance's 12 select the instance or `tgr_agg`) and one fast
-command port fanned out to all four. In independent mode lane k carries
-instance k unchanged. In bonded mode the instances send raw frames, and
+command port fanned out to all four. Every block of an instance enters
+`tgr_agg` through an input stage of two registers, whose ready comes from a
+flop, so that no chip reset or lane ready runs through `tgr_agg` in one
+cycle. In independent mode lane k carries instance k unchanged, two cycles
+behind it. In bonded mode the instances send raw frames, and
 `tgr_agg` queues them in four source FIFOs of 32 blocks, merges whole frames
 round robin without interleaving, stripes them over one, two or four lanes
 in rounds with alignment markers, and scrambles each lane with a scrambler
@@ -209,11 +217,13 @@ the specification, the unit benches of `tgr_agg` and the top-level tests of
 its mutant rows are in `make mutants`, and the frame-order proofs of the
 merge and the bond are in `make formal`. `tgr_agg` synthesizes to about
 63,000 cells, past the 40,000 at which the flow runs a block whole, so `make
-pnr` lays it out unit by unit: one `tgr_agg_src`, which stands for all four,
-then `tgr_agg_merge`, `tgr_agg_bond`, `tgr_agg_mode` and `tgr_agg_csr`. All
-five close. The chains between them and those between `tgr_top` and
-`tgr_agg` are in `make -C syn boundary`, where 16 of them fail (see known
-issues). `tgr_quad` is synthesized as a whole.
+pnr` lays it out unit by unit: one `tgr_agg_in` and one `tgr_agg_src`, each
+of which stands for all four, then `tgr_agg_merge`, `tgr_agg_bond`,
+`tgr_agg_mode` and `tgr_agg_csr`. All six close. The 55 chains between them
+and between `tgr_top` and `tgr_agg` are in `make -C syn boundary`, and all
+fit, the tightest (a core reset of an instance through the valid of
+`tgr_lane` into the input stage) by +286.5 ps. `tgr_quad` is synthesized as
+a whole.
 
 The load points rest on the cost of the event format: about 0.69 data blocks
 per hit and two control blocks per event and window of four crossings,
@@ -239,8 +249,6 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 
 | Issue | Reason |
 |---|---|
-| Chains of `tgr_quad` fail on the routed units | `make -C syn boundary` fails 16 of the 80 chains of `tgr_quad`, by up to 488.9 ps, on the first layout of the units of `tgr_agg`. Fifteen start at a core reset of the chip (`i_rst_n` of an instance or `i_agg_rst_n`, each at its 625 ps input budget) and run through the reset logic of `tgr_lane` or of the source into the independent path of `tgr_agg_src` and on into `tgr_agg_bond` (954 ps from `i_ind_valid` to its lane registers), into the FIFO write of `tgr_agg_src` (997 ps from `i_raw`, 895 ps from `i_valid`), or through the source ready back into `i_lane_ready` of `tgr_lane` (down to -227.1 ps). One runs from the raw request of `tgr_agg_mode` through the same path into `tgr_agg_bond` (-1.1 ps). The ready chains that start at a unit output fit, the tightest by +631.3 ps. The fix is a register stage at the source input (the ready from a flop and a skid entry, so the independent path gains a cycle), which changes the independent-mode timing of the specification and needs new layouts of `tgr_agg_src` and `tgr_agg_bond`. It is not done. |
-| `tgr_ingress` misses setup with the late-count fix | Laid out again with `make pnr PNR_UNITS=tgr_ingress` after the fix, twice (with `NUM_CORES=2` and with the shipped 4, which gave the same layout), `tgr_ingress` routes with 0 violations and +13.4 ps of hold slack but misses setup by 44.2 ps at WC, where release 1.0 met it by +12.2 ps. The failing path runs from `i_free_count` through the four-way free-space ranking into `steer_item_r`, logic that the fix does not touch, so synthesis placed the unit differently and the margin was lost. The path must be shortened in the RTL before release 1.1. Because the routed port report of `tgr_ingress` is still that of release 1.0, its fingerprint no longer matches the sources, and `make -C syn boundary` reports it stale and fails the 17 chains that end or pass in `tgr_ingress`, besides the 16 chains of `tgr_quad` below. The 92 chains of `tgr_top` fitted on the reports of release 1.0. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
@@ -255,4 +263,6 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
+| The number of service frames a lane holds at a register-file reset is assumed | The specification says that a frame the lane has already taken is still sent after `i_presetn`, but not how many frames the lane can hold. The reference model of `tgr_top` lets one such frame survive, which the design met in `apb_reset_queue`. In `tgr_quad` the model keeps every older frame, because frames can wait in `tgr_agg` out of sight of the ports, and no `tgr_quad` test had a frame queued at a register-file reset. `mixed` found a queued frame at its register-file reset on one of seeds 1 to 20. |
+| A raw block leaving an input stage in the first cycle of an instance reset is not aimed at | In the recovery toward independent mode, the raw head of an input stage of `tgr_agg` may still leave toward its lane in the first cycle of a core reset of its instance, as specified. No test aims at that cycle, and the receiver model awaits no raw block at such a reset, so it would place its notice ahead of that block. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 32 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
