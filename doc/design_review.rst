@@ -289,7 +289,8 @@ Bonded shared lanes
 
 The plan for ``tgr_agg`` and ``tgr_quad`` was reviewed before their RTL was
 written, by a reviewer who had only the requirements and the plan. Row B6
-was found later, by the load tests of ``tgr_quad``.
+was found later, by the load tests of ``tgr_quad``, and row B7 by the
+boundary check of the routed units.
 
 .. list-table::
    :header-rows: 1
@@ -368,3 +369,22 @@ was found later, by the load tests of ``tgr_quad``.
        two that skip are listed as known misses.
      - ``quad_load_n1`` on three seeds; ``quad_load_n1_hits3`` on three
        seeds
+   * - B7
+     - A core reset of an instance, arriving at its 625 ps input budget,
+       runs through the reset logic of ``tgr_lane`` and the routing of
+       ``tgr_agg_src`` into the lane registers of ``tgr_agg_bond`` in the
+       same cycle, and through the source ready back into ``tgr_lane`` and
+       ``tgr_csr``. The plan passes an instance block to its lane through
+       one register stage, and 16 chains of the routed units miss 480 MHz
+       by up to 488.9 ps.
+     - Target miss
+     - Every block enters ``tgr_agg`` through an input stage of two
+       registers whose ready comes from a flop, and each level is seen
+       through the stage in step with the blocks. The resets are kept out
+       of the independent path, so a scrambled block already taken is still
+       sent at an instance reset, and raw blocks in the stage are dropped.
+       An independent lane has two register stages.
+     - ``make -C syn boundary``; ``agg_stage_reset_independent``;
+       ``agg_stage_reset_bonded``; ``agg_stage_ready``;
+       ``agg_stage_mode_change``; ``agg_independent_latency``;
+       ``quad_cut_held``; ``make formal`` (``agg_in_prove``)
