@@ -1073,10 +1073,14 @@ module tb_bond_rx
   endfunction
 
   // The oldest notice of a lane can take its place now
+  // A block that the lane makes itself and holds on a stall, such as the
+  // last marker round of a Leave, still goes ahead of the notice while a
+  // scrambled block handed over before the reset is to come.
   function automatic bit notice_due(int lane);
     if (i_lane_valid[lane] && !o_lane_ready[lane]) begin
       return
-          !ahead_of(notices[lane][0], offer_cycle[lane], offer_matched[lane], offer_number[lane]);
+          !ahead_of(notices[lane][0], offer_cycle[lane], offer_matched[lane], offer_number[lane])
+          && (offer_matched[lane] || !held_before(lane, notices[lane][0]));
     end
     return !held_before(lane, notices[lane][0]);
   endfunction
