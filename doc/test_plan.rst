@@ -1525,6 +1525,13 @@ agg_stage_ready                a stalled independent lane takes exactly two bloc
 agg_stage_mode_change          Enter and Leave with levels changing in the cycle
                                after a transfer: no block on the wrong path, no
                                scrambled block unsent when a group starts
+agg_stage_leave_reset          instance core reset during a Leave while its first
+                               scrambled block waits in the input stage, at N = 1, 2
+                               and 4, with and without stalled lanes, on lanes of the
+                               group and on lanes that are off: the last marker,
+                               the held block unchanged and the first idle after the
+                               reset on its lane, the notice after the held block, no
+                               frame of another instance lost, the counters
 lane_raw                       raw mode of the instance lane, unit bench of
                                ``tgr_lane``, with a service frame held through a
                                core reset and taken in the first cycle after it

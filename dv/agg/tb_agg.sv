@@ -997,6 +997,7 @@ module tb_agg;
       "agg_stage_reset_bonded": test_stage_reset_bonded();
       "agg_stage_ready": test_stage_ready();
       "agg_stage_mode_change": test_stage_mode_change();
+      "agg_stage_leave_reset": test_stage_leave_reset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     leftovers();

@@ -21,6 +21,7 @@
   // Lane blocks logged for a test, and payloads that must never reach a lane
   bit lane_log_on[NUM_LANES] = '{0, 0, 0, 0};
   logic [BLOCK_W-1:0] lane_log[NUM_LANES][$];
+  logic [63:0] lane_payload_log[NUM_LANES][$];
   logic [SCRAMBLER_W-1:0] stage_state[NUM_LANES] = '{'1, '1, '1, '1};
   bit forbidden[logic [63:0]];
   longint unsigned forbidden_seen = 0;
@@ -69,7 +70,10 @@
           check(0, $sformatf("lane %0d carries %016h, a raw block dropped from an input stage",
                              k, plain[BLOCK_W-1:2]));
         end
-        if (lane_log_on[k]) lane_log[k].push_back(lane_block[k]);
+        if (lane_log_on[k]) begin
+          lane_log[k].push_back(lane_block[k]);
+          lane_payload_log[k].push_back(payload);
+        end
       end
     end
   end
@@ -429,4 +433,195 @@
                                              exact_group_checks));
     check(exact_blocks > 1000, $sformatf("only %0d lane blocks compared", exact_blocks));
     check_counters("agg_stage_mode_change");
+  endtask
+
+  // Wait for the edge at which a source hands over a scrambled block
+  task automatic wait_scrambled_take(int source, output bit found);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    found = 0;
+    while (cycle - start_cycle < MODE_TIMEOUT) begin
+      @(posedge clk);
+      if (src_rst_n[source] && src_valid[source] && src_ready[source] && !src_raw[source]) begin
+        found = 1;
+        break;
+      end
+    end
+    check(found, $sformatf("source %0d: no scrambled block taken within %0d cycles of the Leave",
+                           source, MODE_TIMEOUT));
+  endtask
+
+  // Index of the first marker with last set in a lane log, or -1
+  function automatic int first_last_marker(int lane);
+    foreach (lane_payload_log[lane][i]) begin
+      if (is_marker(lane_log[lane][i][1:0], lane_payload_log[lane][i]) &&
+          lane_payload_log[lane][i][MARKER_LAST_BIT]) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Index of a block in a lane log, or -1
+  function automatic int log_position(int lane, logic [BLOCK_W-1:0] block);
+    foreach (lane_log[lane][i]) begin
+      if (lane_log[lane][i] == block) return i;
+    end
+    return -1;
+  endfunction
+
+  // Instance reset while its first scrambled block waits out a Leave
+  task automatic test_stage_leave_reset();
+    /* verilator no_inline_task */
+    int source;
+    int lanes;
+    int length;
+    int marker_index;
+    int held_index;
+    int markers_checked;
+    int off_rounds;
+    bit off_lane;
+    bit stalled;
+    bit found;
+    logic [BLOCK_W-1:0] held;
+    logic [BLOCK_W-1:0] first_after;
+    longint unsigned reset_first;
+    longint unsigned start_cycle;
+    longint unsigned notices_before;
+    longint unsigned next_block_before;
+    longint unsigned held_before;
+    longint unsigned cuts_before;
+    int marker_after_reset;
+    int rounds_done;
+    logic [31:0] value;
+    u_rx.stall_percent = 0;
+    exact_check = 1;
+    source_setup(0, 8, 40, 10);
+    start(1, 1);
+    reg_write(AGG_REG_COUNTER_CLEAR, 1);
+    counters_cleared(cycle);
+    traffic(1);
+    first_after = {reset_idle_wire(), SYNC_CTRL};
+    marker_after_reset = 0;
+    rounds_done = 0;
+    markers_checked = 0;
+    off_rounds = 0;
+    for (int round = 0; round < 12; round++) begin
+      lanes = round < 4 ? 1 : round < 8 ? 2 : 4;
+      off_lane = lanes < NUM_LANES && round % 4 == 3;
+      source = off_lane ? int'($urandom_range(lanes, NUM_LANES - 1)) :
+          int'($urandom_range(0, lanes - 1));
+      if (off_lane) off_rounds++;
+      stalled = round % 2 == 1;
+      length = int'($urandom_range(1, 8));
+      set_mode(1, lanes);
+      wait_mode(1, lanes);
+      wait_cycles(int'($urandom_range(200, 600)));
+
+      // Leave, and catch the first scrambled block of the source
+      notices_before = u_rx.reset_notices;
+      next_block_before = u_rx.after_notice[NOTICE_NEXT_BLOCK];
+      held_before = u_rx.held_ahead;
+      cuts_before = u_rx.reset_cuts;
+      lane_log[source].delete();
+      lane_payload_log[source].delete();
+      set_mode(0, 0);
+      wait_scrambled_take(source, found);
+      if (!found) continue;
+      held = src_block[source];
+      lane_log_on[source] = 1;
+
+      // Hold the last marker round back on stalled lanes, or reset at once
+      if (stalled) begin
+        u_rx.force_stall = '1;
+        repeat (int'($urandom_range(1, 20))) @(posedge clk);
+      end
+      if (off_lane) info($sformatf("N = %0d: core reset of source %0d, its lane off, for %0d cycles",
+                                   lanes, source, length));
+      else info($sformatf("N = %0d: core reset of source %0d, its lane in the group, for %0d cycles",
+                          lanes, source, length));
+      if (stalled) info("every lane stalled from the take of the held block");
+      src_rst_n[source] <= 0;
+      @(posedge clk);
+      reset_first = cycle;
+      fork
+        begin
+          repeat (length - 1) @(posedge clk);
+          src_rst_n[source] <= 1;
+        end
+      join_none
+      @(negedge clk);
+      check(exact_q[source].size() == 1 && exact_q[source][0] == held, $sformatf(
+            "source %0d: %0d scrambled blocks unsent in the first cycle of the reset, expected the one in the stage",
+            source, exact_q[source].size()));
+      check(first_last_marker(source) < 0, $sformatf(
+            "lane %0d took the last marker before the reset of source %0d", source, source));
+      if (stalled) begin
+        wait_cycles(int'($urandom_range(0, length + 10)));
+        u_rx.force_stall = '0;
+      end
+
+      // Last or handover marker, the held block, then the first idle after the reset
+      start_cycle = cycle;
+      forever begin
+        held_index = log_position(source, held);
+        if (held_index >= 0 && lane_log[source].size() >= held_index + 2) break;
+        if (cycle - start_cycle > STAGE_TIMEOUT) break;
+        @(negedge clk);
+      end
+      lane_log_on[source] = 0;
+      if (last_round_cycle > reset_first) marker_after_reset++;
+      if (held_index < 0 || lane_log[source].size() < held_index + 2) begin
+        check(0, $sformatf("lane %0d: %0d blocks, and not the held block followed by another, within %0d cycles",
+                           source, lane_log[source].size(), STAGE_TIMEOUT));
+      end else begin
+        marker_index = first_last_marker(source);
+        if (off_lane) begin
+          check(held_index == 0 || held_index == 1 && marker_index == 0, $sformatf(
+                "lane %0d: %0d blocks other than a handover marker ahead of the held block",
+                source, held_index));
+        end else begin
+          check(held_index >= 1 && marker_index == held_index - 1, $sformatf(
+                "lane %0d: the held block is not the next block after the last marker", source));
+        end
+        if (marker_index >= 0 && marker_index < held_index) begin
+          check(lane_payload_log[source][marker_index][9:8] == 2'(source), $sformatf(
+                "lane %0d: last marker carries lane number %0d", source,
+                lane_payload_log[source][marker_index][9:8]));
+          markers_checked++;
+        end
+        check(lane_log[source][held_index+1] == first_after, $sformatf(
+              "lane %0d: block after the held one is %b/%016h, not the first idle after the reset",
+              source, lane_log[source][held_index+1][1:0],
+              lane_log[source][held_index+1][BLOCK_W-1:2]));
+      end
+      wait_mode(0, 0);
+
+      // The notice on the independent lane, after the held block
+      wait_cycles((MAX_SKEW + 2) * BLOCK_CYCLES + 50);
+      check(u_rx.reset_notices == notices_before + 1, $sformatf(
+            "source %0d: %0d reset notices, expected 1", source,
+            u_rx.reset_notices - notices_before));
+      check(u_rx.after_notice[NOTICE_NEXT_BLOCK] == next_block_before + 1, $sformatf(
+            "lane %0d: the notice was not followed by a block on the independent lane", source));
+      check(u_rx.held_ahead > held_before, $sformatf(
+            "lane %0d: no block offered after the reset went ahead of its notice", source));
+      check(u_rx.reset_cuts == cuts_before, $sformatf(
+            "lane %0d: the notice cut an event, though only an idle was held", source));
+      rounds_done++;
+    end
+    drain("instance resets during a Leave");
+    info($sformatf("%0d of 12 resets checked, %0d on lanes that were off, %0d with the last marker round offered after the first cycle of the reset, %0d markers ahead of a held block",
+                   rounds_done, off_rounds, marker_after_reset, markers_checked));
+    check(rounds_done == 12, $sformatf("only %0d of 12 resets checked", rounds_done));
+    check(marker_after_reset >= 4, $sformatf(
+          "only %0d resets with the last marker round offered after their first cycle",
+          marker_after_reset));
+    check(u_rx.aborts_by_reason[ABORT_PROTOCOL] == 0, $sformatf(
+          "%0d aborts with reason 1", u_rx.aborts_by_reason[ABORT_PROTOCOL]));
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      reg_read(AGG_REG_PROTO_ERRORS0 + 12'(4 * s), value);
+      check(value == 0, $sformatf("PROTO_ERRORS%0d reads %0d, expected 0", s, value));
+    end
+    check_counters("agg_stage_leave_reset");
   endtask

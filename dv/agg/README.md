@@ -47,9 +47,12 @@ order in which their last blocks were offered, once no lane can still hold an
 earlier block.
 
 The receiver learns of every instance reset from `i_src_rst_n` and places the
-notice in the lane order as the specification says: after every block that the
-lane offered up to the first cycle of the reset and every block of the
-instance that `tgr_agg` took before the reset, and before every other block.
+notice in the lane order as the specification says: after the last block that
+the lane offered up to the first cycle of the reset or the last block of the
+instance that `tgr_agg` took before the reset, whichever comes later, and
+before every later block. A block that the lane makes itself in between, such
+as the last marker round of a Leave in front of a held scrambled block, goes
+ahead of the notice, also while a stall holds it on the lane.
 To tell these blocks apart, the receiver also watches the source ports. It
 keeps the last eight blocks taken from each instance and looks up every new
 offer of lane `k` among those of instance `k`, by its wire value, or, before
@@ -170,6 +173,7 @@ test.
 | `agg_stage_reset_bonded` | 12 instance resets at N = 4, 1 and 2 with every lane stalled until all four sources are refused, half of them of the source whose header was taken last: the two raw blocks last taken from the reset source never reach a lane, an abort with reason 2 or no trace for its frame, no abort with reason 1 and PROTO_ERRORS 0 afterwards, every frame of the other sources delivered |
 | `agg_stage_ready` | one independent lane stalled at a time: two blocks taken and unsent, ready low for 200 cycles, the other lanes running on and the held blocks sent unchanged; a block offered in the first cycle after a core reset of `tgr_agg` taken, for scrambled sources and raw sources toward bonded and toward independent mode |
 | `agg_stage_mode_change` | 8 Enter and 8 Leave steps, each requested while every lane is stalled, so that most levels change in the cycle after a transfer: no scrambled block unsent when a lane joins a group, every lane block between a last marker and the next group equal to the next scrambled block of its instance, every frame on the path of its level |
+| `agg_stage_leave_reset` | 12 instance resets during a Leave, four each at N = 1, 2 and 4, each just after the instance's first scrambled block was taken into its input stage to wait for the last marker round, half of them at the next edge and half with every lane stalled from the take until after the reset, and one at N = 1 and at N = 2 of an instance whose lane is off: the block still unsent in the first cycle of the reset, then on its lane the last marker (on a lane of the group, with its number) or at most a handover marker, the held block unchanged and the first idle after the reset; one notice per reset, placed after the held block and followed by that idle, no event cut, at least four resets whose last marker round was offered after the first cycle of the reset, every frame of the other sources delivered, no abort with reason 1, PROTO_ERRORS 0 and the counters |
 | `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
 | `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
 | `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset, and every event cut on an independent lane equal to the start of the frame that the source was sending |
@@ -227,9 +231,10 @@ and three cycles before a core reset of `tgr_agg`. The block taken in the
 last cycle is still in the input stage, which the reset empties, so it is
 not counted, and the other two are.
 
-The four `agg_stage_` tests pass on seeds 1 to 20, and `agg_independent`
+The other four `agg_stage_` tests pass on seeds 1 to 20, and `agg_independent`
 with `+check_latency` and `agg_reset_count` on seeds 1 to 10, each run as
-`python3 dv/run_tests.py --seeds N --first-seed 1 NAME`.
+`python3 dv/run_tests.py --seeds N --first-seed 1 NAME`. `agg_stage_leave_reset`
+passes on seeds 1 to 10, run the same way.
 
 ## Not covered
 
@@ -248,3 +253,8 @@ with `+check_latency` and `agg_reset_count` on seeds 1 to 10, each run as
   cycle of an instance reset, in the recovery toward independent mode, is not
   aimed at. The receiver awaits no raw block at such a reset, so its notice
   would fall ahead of that block.
+- In `agg_stage_leave_reset` a lane that is off during the Leave last
+  carried its own instance's blocks, so no handover marker goes in front of
+  the held block there. A last marker round offered in the first cycle of the
+  reset is not aimed at either. Neither occurred on seeds 1 to 10, where the
+  other sources were always still finishing their frames at the reset.
