@@ -207,34 +207,26 @@ rule.
 | `quad_cut_enter` | Enter at N = 4, 1, 2, 2, 4 and 1 while the instance is held in reset: a lane of the group sees the marker round next, a lane that goes off sees the first idle after the Leave |
 | `quad_cut_agg_reset` | a core reset of `tgr_agg` toward a random mode, with the instance leaving its reset inside the `tgr_agg` reset or after the recovery: the notice is followed by the restart |
 
-## Known issues
+## Input stage figures
 
-`agg_core_reset` passes on its listed seed 6, but on seeds 1, 2 and 3 the
-design assertion `a_level_follows` of `tgr_agg_mode` stops it in the cycle
-after a core reset of `tgr_agg` of 1 to 4 cycles from bonded mode (case
-`CASE_RECOVERY`). The specification lets the staged levels show scrambled
-after that reset while the raw request is set.
-
-`agg_independent_latency` (`agg_independent` with `+check_latency`) fails
-when `exact_late` is not zero, that is when a block of an instance is
-offered on its lane in another cycle than the one due (see above). Once a
-stall has filled the input stage, the stage stays full, because the
-instance and the lane send at the same rate, so blocks are then due six
-cycles after the previous take rather than two cycles after they were
-taken. Without stalls this already happens from the handover marker on. No
-block was offered two cycles after it was taken in `agg_independent_latency`
-on seeds 1 to 10, nor with the plusargs `+test=agg_independent
-+check_latency +stall=0` on seed 15 (20,301 blocks, 12 to 18 cycles).
+The input stage takes a scrambled block only when it is empty and the
+lane's next slot is near, so with no lane stalls almost every block of an
+independent lane is offered two cycles after it was taken. With
+`+test=agg_independent +check_latency +stall=0` on seed 15, 20,237 of 20,241
+blocks were (2 to 12 cycles). With the 20 % lane stalls of
+`agg_independent_latency` on seeds 1 to 10, 94 to 95 % were, and the rest
+waited behind a stalled lane for up to 167 cycles. Every block was offered
+in the cycle due.
 
 `agg_reset_count` checks PROTO_ERRORS for a block in error taken one, two
 and three cycles before a core reset of `tgr_agg`. The block taken in the
 last cycle is still in the input stage, which the reset empties, so it is
 not counted, and the other two are.
 
-The other four `agg_stage_` tests pass on seeds 1 to 20, and `agg_independent`
-with `+check_latency` and `agg_reset_count` on seeds 1 to 10, each run as
-`python3 dv/run_tests.py --seeds N --first-seed 1 NAME`. `agg_stage_leave_reset`
-passes on seeds 1 to 10, run the same way.
+The other four `agg_stage_` tests pass on seeds 1 to 20, and
+`agg_independent_latency`, `agg_core_reset`, `agg_reset_count` and
+`agg_stage_leave_reset` on seeds 1 to 10, each run as `python3
+dv/run_tests.py --seeds N --first-seed 1 NAME`.
 
 ## Not covered
 
