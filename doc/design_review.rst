@@ -360,7 +360,7 @@ boundary check of the routed units.
        crossings, WINDOW 4. The plan priced a hit at 0.5 data blocks, but
        the event format costs about 0.69 (31,726 data blocks for 46,052
        hits), so four events bring about 41 blocks per trigger for 40
-       slots. Trigger bursts fill the 32-entry trigger queues and 9 to 32
+       slots. Trigger bursts fill the 32-entry trigger queues and 9 to 33
        triggers per instance are skipped on two of three seeds.
      - Target miss
      - The N = 1 load point is 2 hits per crossing per instance, about 30

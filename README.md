@@ -235,9 +235,9 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
 | Triggers skipped or lost and records lost, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames off, 20,000 crossings: N = 1 at 2 hits per crossing per quadrant, N = 2 at 6, N = 4 at 12 | none, on each of three seeds | none at every load point on every seed | `make test` (`quad_load_n1`, `quad_load_n2`, `quad_load_n4` and their `_seed2` and `_seed3` runs) |
-| The same at N = 1 and 3 hits per crossing per quadrant, beyond the lane (about 41 blocks per trigger for 40 slots) | none, on each of three seeds | none on seed 105, and 9 to 10 and 30 to 32 triggers skipped per instance on seeds 106 and 107 (see known issues) | `make test` (`quad_load_n1_hits3` and its `_seed2` and `_seed3` runs) |
-| Bonded block slots carrying frame blocks while a ready frame waits, markers excepted | at least 95 % | 99.20 % to 99.31 % at N = 1, 99.64 % to 99.81 % at N = 2, 98.94 % to 99.10 % at N = 4 on the load runs, and 100.0 % on the unit bench | `make test` (`quad_load_*`, `agg_efficiency`) |
-| Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 57 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
+| The same at N = 1 and 3 hits per crossing per quadrant, beyond the lane (about 41 blocks per trigger for 40 slots) | none, on each of three seeds | none on seed 105, and 9 to 10 and 30 to 33 triggers skipped per instance on seeds 106 and 107 (see known issues) | `make test` (`quad_load_n1_hits3` and its `_seed2` and `_seed3` runs) |
+| Bonded block slots carrying frame blocks while a ready frame waits, markers excepted | at least 95 % | 99.91 % to 99.94 % at N = 1, 99.75 % to 99.87 % at N = 2, 98.88 % to 98.95 % at N = 4 on the load runs, and 100.0 % on the unit bench | `make test` (`quad_load_*`, `agg_efficiency`) |
+| Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 63 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
 | Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
 | Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass | `make regress-quad SEEDS=100` |
@@ -265,4 +265,4 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
 | The number of service frames a lane holds at a register-file reset is assumed | The specification says that a frame the lane has already taken is still sent after `i_presetn`, but not how many frames the lane can hold. The reference model of `tgr_top` lets one such frame survive, which the design met in `apb_reset_queue`. In `tgr_quad` the model keeps every older frame, because frames can wait in `tgr_agg` out of sight of the ports, and no `tgr_quad` test had a frame queued at a register-file reset. `mixed` found a queued frame at its register-file reset on one of seeds 1 to 20. |
 | A raw block leaving an input stage in the first cycle of an instance reset is not aimed at | In the recovery toward independent mode, the raw head of an input stage of `tgr_agg` may still leave toward its lane in the first cycle of a core reset of its instance, as specified. No test aims at that cycle, and the receiver model awaits no raw block at such a reset, so it would place its notice ahead of that block. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
-| N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 32 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
+| N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
