@@ -247,6 +247,8 @@ plan_counters = {
     "PRBS mode entered and left": ["PRBS exits"],
     "First block after a core reset": ["first blocks after reset"],
     "Late record taken in the cycle before a core reset": ["late before reset"],
+    "Readback frame dropped at a register-file reset": ["frames dropped at a register-file reset"],
+    "Held frame sent after a register-file reset": ["old frames after a register-file reset"],
 }
 plan = []
 try:

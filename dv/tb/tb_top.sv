@@ -600,7 +600,7 @@ module tb_top;
          free_list_errors
          ));
     info($sformatf(
-         "cover: at register-file resets %0d readback frames dropped, %0d kept as possibly taken, %0d old frames arrived",
+         "cover: frames dropped at a register-file reset %0d, frames kept at a register-file reset %0d, old frames after a register-file reset %0d",
          model_h.points.frames_cut_at_reset,
          model_h.points.frames_kept_at_reset,
          model_h.points.frames_after_reset
