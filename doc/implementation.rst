@@ -1099,39 +1099,41 @@ Synthesis of ``tgr_quad``
 ``make synth SYNTH_TOP=tgr_quad`` runs the same steps on ``tgr_quad``, from
 the files of ``rtl/tgr_quad_asap7.f`` and the macro models, with
 ``syn/config_quad.mk``. The figures below were measured on the RTL as
-committed with this document, with ``NUM_CORES=2``, under ``/usr/bin/time
--v`` for the memory and the time.
+committed with this document, the input stage of ``tgr_agg`` and the
+reordered ingress arbiter included. The time and memory come from the logs
+of the flow steps.
 
 ===================================  =======================  ===========================
 Figure                               Value                    Measured by
 ===================================  =======================  ===========================
-Cells                                758,699                  ``make synth
+Cells                                768,991                  ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Macros                               512                      ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Area, macros included                352,579 um2              ``make synth
+Area, macros included                353,913 um2              ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Worst setup slack                    +136.9 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Total negative slack                 0 ps                     ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Worst setup slack after sizing       +335.0 ps                ``make synth
+Worst setup slack after sizing       +418.6 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Voted registers                      35, each with 3 copies   ``make synth
                                      of one flop per bit      SYNTH_TOP=tgr_quad``
-Wall time of the three steps         24 min 15 s              ``/usr/bin/time -v``
-Peak memory of one process           3.6 GB                   ``/usr/bin/time -v``
+Wall time of the three steps         36 min                   ``make synth`` log
+Peak memory of Yosys                 3.2 GB                   ``make synth`` log
 ===================================  =======================  ===========================
 
-Yosys took 20 min 41 s and at most 3.1 GB. The largest process, 3.6 GB, was
-the OpenROAD run of the timing step. The machine had 23 GB, shared with a
-layout run of another design.
+Yosys took 30 min 57 s and at most 3.2 GB, on a machine shared with a
+random regression and a CI run. An earlier run on the RTL before the input
+stage took 24 min 15 s in all, and 3.6 GB in the OpenROAD run of its timing
+step, under ``/usr/bin/time -v``.
 
 The worst path before sizing is that of ``tgr_top``, from the operation
 register of a ``tgr_bucket_group`` update stage to its slot-valid flops, in
-instance 0. After sizing it runs in instance 3 from the free count of a
-``tgr_alloc_group`` to a steer register of ``tgr_ingress``, +115.7 ps
-tighter than the worst path of ``tgr_top`` alone after sizing. Like those
+instance 0. After sizing it runs from the core reset ``i_rst_n[1]`` of
+instance 1 to its ``o_cg_ready``, through the buffers of the reset net and
+the ready gate of a column-group port. Like those
 of ``tgr_top``, these figures have no wire load and no clock tree, and the
 chains of ``tgr_quad`` are timed in one netlist without the wire and gate
 allowances of ``make -C syn boundary``. ``make -C syn gl`` and ``gl-test``

@@ -242,7 +242,7 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
 | Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass | `make regress-quad SEEDS=100` |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
-| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+335.0 ps after gate sizing), 758,699 cells, 512 macros | `make synth SYNTH_TOP=tgr_quad` |
+| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+418.6 ps after gate sizing), 768,991 cells, 512 macros | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg`, `make -C syn unit-synth UNITS=tgr_agg` |
 
 ## Known issues
