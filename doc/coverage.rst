@@ -67,14 +67,15 @@ reaches it in any instance. The figures are:
 
 Note that continuous assignments carry no block point. Only the ``?:`` arms
 inside them are counted. Toggle and expression coverage are not collected.
-``tgr_alloc.sv``, ``tgr_bucket.sv`` and ``tgr_pkg.sv`` hold no procedural code
+``tgr_alloc.sv``, ``tgr_bucket.sv``, ``tgr_pkg.sv`` and ``tgr_agg_pkg.sv`` hold no procedural code
 or branch and have no points.
 
 Results
 -------
 
-The figures below were measured by ``make coverage`` over the 91 tests of
-``dv/tests.list``, none of them listed as known. Every test passed.
+The figures below were measured by ``make coverage`` over the 147 tests of
+``dv/tests.list`` and ``dv/tests_top.list``, in the last ``.ci/run``. Every
+test passed except the two listed as known, whose coverage is counted too.
 
 ==============================  ==================  ==================
 File                            Lines               Branch arms
@@ -82,29 +83,38 @@ File                            Lines               Branch arms
 ``prim/tgr_fifo.sv``            24/24 (100 %)       14/14 (100 %)
 ``prim/tgr_ram_1r1w.sv``        29/29 (100 %)       12/12 (100 %)
 ``prim/tgr_ram_1rw.sv``         8/8 (100 %)         6/6 (100 %)
-``prim/tgr_rr_multi.sv``        18/19 (94.7 %)      9/10 (90.0 %)
+``prim/tgr_rr_multi.sv``        34/35 (97.1 %)      13/14 (92.9 %)
 ``prim/tgr_secded_dec.sv``      20/26 (76.9 %)      4/4 (100 %)
 ``prim/tgr_secded_enc.sv``      14/20 (70.0 %)      4/4 (100 %)
 ``prim/tgr_skid.sv``            31/31 (100 %)       8/8 (100 %)
 ``prim/tgr_tmr_copy.sv``        5/5 (100 %)         2/2 (100 %)
 ``prim/tgr_tmr_reg.sv``         1/1 (100 %)         2/2 (100 %)
-``tgr_alloc_group.sv``          120/120 (100 %)     56/56 (100 %)
+``tgr_agg.sv``                  23/23 (100 %)       4/4 (100 %)
+``tgr_agg_bond.sv``             151/157 (96.2 %)    25/26 (96.2 %)
+``tgr_agg_csr.sv``              68/68 (100 %)       12/12 (100 %)
+``tgr_agg_in.sv``               42/42 (100 %)       20/20 (100 %)
+``tgr_agg_lane.sv``             116/116 (100 %)     34/34 (100 %)
+``tgr_agg_merge.sv``            46/46 (100 %)       18/18 (100 %)
+``tgr_agg_mode.sv``             140/140 (100 %)     24/24 (100 %)
+``tgr_agg_src.sv``              122/122 (100 %)     42/42 (100 %)
+``tgr_alloc_group.sv``          139/139 (100 %)     66/66 (100 %)
 ``tgr_bucket_group.sv``         103/109 (94.5 %)    48/48 (100 %)
 ``tgr_csr.sv``                  103/103 (100 %)     28/28 (100 %)
 ``tgr_enc.sv``                  126/126 (100 %)     28/28 (100 %)
 ``tgr_evb.sv``                  87/89 (97.8 %)      30/30 (100 %)
 ``tgr_expire.sv``               115/115 (100 %)     48/48 (100 %)
-``tgr_ingress.sv``              104/104 (100 %)     22/22 (100 %)
+``tgr_ingress.sv``              105/105 (100 %)     24/24 (100 %)
 ``tgr_ingress_port.sv``         70/70 (100 %)       14/14 (100 %)
 ``tgr_ingress_stream.sv``       23/23 (100 %)       8/8 (100 %)
-``tgr_lane.sv``                 87/87 (100 %)       23/24 (95.8 %)
+``tgr_lane.sv``                 112/112 (100 %)     37/38 (97.4 %)
+``tgr_quad.sv``                 9/9 (100 %)         2/2 (100 %)
 ``tgr_top.sv``                  16/16 (100 %)       none
 ``tgr_trig.sv``                 102/102 (100 %)     40/40 (100 %)
 ``tgr_trig_queue.sv``           105/106 (99.1 %)    41/42 (97.6 %)
 ``tgr_trig_time.sv``            113/113 (100 %)     36/36 (100 %)
 ``tgr_walk.sv``                 193/193 (100 %)     70/70 (100 %)
 ``tgr_walk_engine.sv``          98/98 (100 %)       38/38 (100 %)
-**Total**                       1715/1737 (98.7 %)  591/594 (99.5 %)
+**Total**                       2493/2521 (98.9 %)  802/806 (99.5 %)
 ==============================  ==================  ==================
 
 Lines not reached
@@ -127,14 +137,23 @@ File                            Lines       Reason
                                             the ``?:`` then arm
 ``tgr_evb.sv``                  192, 193    ``default`` arm of the state
                                             ``case``
-``tgr_lane.sv``                 189         implicit ``else`` after the
+``tgr_lane.sv``                 262         implicit ``else`` after the
                                             header and trailer checks of a
                                             control block
+``tgr_agg_bond.sv``             53 to 55,   arms of the functions that map a
+                                61 to 63    lanes code, called only from
+                                            continuous assignments, which
+                                            carry no block point
+``tgr_agg_bond.sv``             274         ``else`` arm of the saturating
+                                            count of rounds since the last
+                                            marker round
 ==============================  ==========  ==================================
 
 The constant functions run only during elaboration, so no test can reach
-them. The clamps and the ``default`` arm are defensive, and no test has been
-written to drive them.
+them. The lanes-code functions of ``tgr_agg_bond`` run in every test of the
+bonded lanes, but their arms are not counted. The clamps, the saturating
+count and the ``default`` arm are defensive, and no test has been written
+to drive them.
 
 Cover points
 ------------
@@ -150,39 +169,44 @@ merged database under their own labels.
 =====================================================  =========================  ===========
 Cover point                                            Label                      Hits
 =====================================================  =========================  ===========
-Record taken in the closing strobe's cycle             stored at close            1,304
-Record taken in the cycle after the closing strobe     late after close           1,313
-Record late by its stamp (unresolved or unsynced)      late unsynced,             51,057
+Record taken in the closing strobe's cycle             stored at close            1,101
+Record taken in the cycle after the closing strobe     late after close           1,076
+Record late by its stamp (unresolved or unsynced)      late unsynced,             123,550
                                                        late unresolved
-Trigger skipped before synchronization                 skip unsynced              256
-Trigger skipped because its window is closed           skip closed                2,350
-Trigger skipped for capacity                           capacity skip              2,831
-Trigger lost with the skip queue full                  lost                       3,251
-Close schedule kept for the old values after a BCR     old-schedule closes        542
-Two BCRs 20 crossings apart                            close BCR pairs            350
-Stamp resolved in an older epoch                       older epoch                227,197
-Calibration trigger and TRIG on one strobe             calibration with TRIG      42
-CAL while a calibration trigger is armed               CAL ignored                261
-Readback frame                                         readback frames            5,833
-Every group out of entries                             groups out of entries      222
-Single-bit link error corrected in a walk              corrected events           19
-Uncorrectable link error in a walk                     uncorrectable walks,       9
+Trigger skipped before synchronization                 skip unsynced              493
+Trigger skipped because its window is closed           skip closed                4,444
+Trigger skipped for capacity                           capacity skip              2,476
+Trigger lost with the skip queue full                  lost                       2,224
+Close schedule kept for the old values after a BCR     old-schedule closes        532
+Two BCRs 20 crossings apart                            close BCR pairs            341
+Stamp resolved in an older epoch                       older epoch                225,528
+Calibration trigger and TRIG on one strobe             calibration with TRIG      41
+CAL while a calibration trigger is armed               CAL ignored                293
+Readback frame                                         readback frames            6,159
+Every group out of entries                             groups out of entries      213
+Single-bit link error corrected in a walk              corrected events           16
+Uncorrectable link error in a walk                     uncorrectable walks,       7
                                                        truncated events
 Uncorrectable link error in a free list                free-list errors           5
 Link read discarded behind a free-list cut             reads behind a free-list   2
                                                        cut
-COUNTER_CLEAR while counters increment                 clears while counting      21
-READBACK refused with four frames queued               readbacks refused          948
+COUNTER_CLEAR while counters increment                 clears while counting      18
+READBACK refused with four frames queued               readbacks refused          958
 Readback frame of every readable register              all registers read back    82
 Monitor frames cycling through the counters            monitor frames             3,121
-CAL on the strobe where the calibration trigger fires  CAL on firing strobe       9
+CAL on the strobe where the calibration trigger fires  CAL on firing strobe       8
 ECR on the strobe where the calibration trigger fires  ECR on firing strobe       6
-ECR directly before and after a TRIG                   ECR next to TRIG           98
+ECR directly before and after a TRIG                   ECR next to TRIG           95
 Configuration copy repaired, also on a BCR strobe      repairs on BCR             1
 Served trigger open across a BCR raising LATENCY       served across a LATENCY    1
                                                        raise
-PRBS mode entered and left                             PRBS exits                 252
-First block after a core reset                         first blocks after reset   133
+PRBS mode entered and left                             PRBS exits                 245
+First block after a core reset                         first blocks after reset   696
+Late record taken in the cycle before a core reset     late before reset          908
+Readback frame dropped at a register-file reset        frames dropped at a        20
+                                                       register-file reset
+Held frame sent after a register-file reset            old frames after a         2
+                                                       register-file reset
 =====================================================  =========================  ===========
 
 Because the interface specification gives truncation as the only outcome of
@@ -197,7 +221,7 @@ The RTL holds three cover properties, all in ``tgr_alloc_group.sv``.
 ======================  ==========
 Cover property          Hits
 ======================  ==========
-``c_cut_wait``          46
+``c_cut_wait``          51
 ``c_squash``            33
-``c_read_each_cycle``   1,006,961
+``c_read_each_cycle``   1,792,902
 ======================  ==========

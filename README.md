@@ -75,10 +75,9 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
 `make formal` and `make coverage`. In a fresh clone with an empty `HOME` it
-passed in 1,859 s on eight cores with `TGR_BUILD_JOBS=4`, with `make test`
-at 138 passed, 0 failed and 2 known, `make mutants` at 37 of 37 and `make
-formal` at 16 of 16, while a random regression of three jobs shared the
-machine.
+passed in 1,614 s on eight cores with `TGR_BUILD_JOBS=4`, with `make test`
+at 145 passed, 0 failed and 2 known, `make mutants` at 38 of 38 (37 killed,
+1 proved equivalent) and `make formal` at 20 of 20.
 
 `make test` and `make regress` compile the C++ of each testbench on every
 core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. They build in
@@ -155,8 +154,8 @@ and the section below says what is still missing.
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
-| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms, on the RTL before the reordered ingress arbiter | `make coverage` |
-| Mutants | every one killed or proved equivalent | 37 of 38 killed (the 8 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants`, and for the row of `tgr_agg_in` alone `bash dv/mutants/run.sh --table FILE --units agg --jobs 1` with a table of that row |
+| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms | `make coverage` |
+| Mutants | every one killed or proved equivalent | 37 of 38 killed (the 8 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL as committed (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
@@ -256,7 +255,7 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Formal proofs are bounded | Conservation is proved to 12 steps in `make formal` and to 14 in `make formal-deep`, and single allocation to 17. Only the deep run reaches two prefetch reads in flight, a follow of the response register and a squash behind an uncorrectable pointer, so the induction invariants at depth 12 see these states only in the simulation twins. The harness injects the uncorrectable flag on the allocator's side only, so the bucket's drop of a follow behind a bad word and its error counts are checked by no proof. `conservation_deep` takes about a third of its 30-minute time-out. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
 | Merge and bond proofs are bounded | Frame order is proved to 12 steps through the source FIFOs and the merge and to 22 through the bond, and to 16 steps from the instances to the lanes in one model in `make formal-deep`. A frame over three rounds is reached only with one lane (28 steps, `make formal-deep`). `abc pdr` ran for 420 s on both parts without a result. `agg_bond_4` took 268 s of its 540 s time-out at a load average of 16 to 19. Source resets, protocol errors, mode changes after the first bond and periodic marker rounds are checked by no proof. |
-| `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | In the last `.ci/run`, at a load average of 9 to 10 with a layout run beside it, the slowest tasks of `make formal` took 152 s of 540 s (`header_order`) and 109 s of 480 s (`conservation`). At 16 to 18, before the trigger-path change and before the link response register, `conservation` took 326 s of its 480 s, so the list path is the part of the run closest to a time-out. A time-out counts as a failure. |
+| `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | In the last `.ci/run`, at a load average of about 5, the slowest tasks of `make formal` took 172 s of 540 s (`agg_bond_4`), 109 s of 540 s (`trig_header_order`) and 69 s of 480 s (`conservation`). At 16 to 18, before the trigger-path change and before the link response register, `conservation` took 326 s of its 480 s, so the list path is the part of the run closest to a time-out. A time-out counts as a failure. |
 | Trailer bound with a full walk message queue is checked in simulation only | The 16-cycle bound holds only for events whose rows never waited for the walk message queue. With the queue full, the trigger-path twins of `make formal` measure up to 37 cycles from header to trailer. The bound derived for that case, 80 cycles, is asserted in the trailer task of `make formal-deep` too, but it cannot fail within the proof depth of 44 cycles, so only the twins check it. |
 | Stamps older than four BCR epochs | When BCRs come closer together than the open window, a record whose stamp lies beyond the fourth most recent BCR is judged late and counted, and a trigger whose window reaches there is skipped. Nothing is misplaced. |
 | Corrected link words are not rewritten | A word with one flipped bit is corrected on every read and counted again when it is read again. |
