@@ -1062,10 +1062,19 @@ module tb_bond_rx
     return offer <= item.reset_cycle || (matched && number < item.handed_before);
   endfunction
 
-  // A scrambled block handed over before the reset may still reach the lane
-  // In the recovery scrambled blocks are dropped, so none is awaited there.
+  // A block handed over before the reset may still reach the lane
+  // In the recovery scrambled blocks are dropped, and the raw head of the
+  // input stage can leave toward the lane only in the first cycle of the
+  // reset. It is then offered in the next cycle, so a raw block is awaited
+  // until the offers of that cycle have been seen.
   function automatic bit held_before(int lane, notice_t item);
-    if (!lane_marker_seen[lane]) return 0;
+    if (!lane_marker_seen[lane]) begin
+      if (cycle > item.reset_cycle) return 0;
+      foreach (handed[lane][i]) begin
+        if (handed[lane][i].raw && handed[lane][i].number < item.handed_before) return 1;
+      end
+      return 0;
+    end
     foreach (handed[lane][i]) begin
       if (!handed[lane][i].raw && handed[lane][i].number < item.handed_before) return 1;
     end
