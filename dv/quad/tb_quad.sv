@@ -175,6 +175,7 @@ module tb_quad;
         drain = 8;
         trig_spacing = 15;
       end
+      "quad_stage_reset_raw": drain = 8;
       "quad_mixed": begin
         trig_spacing = 20;
         stall_percent = 10;
@@ -226,6 +227,7 @@ module tb_quad;
       "quad_cut_held": test_cut_held();
       "quad_cut_enter": test_cut_enter();
       "quad_cut_agg_reset": test_cut_agg_reset();
+      "quad_stage_reset_raw": test_stage_reset_raw();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();

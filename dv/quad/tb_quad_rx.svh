@@ -31,8 +31,12 @@
   longint unsigned aborted_frames[INSTANCES][4];
   longint unsigned marker_rounds_base = 0;
 
+  // Blocks of the last event of each source cut by a core reset of the source
+  int cut_blocks[INSTANCES];
+
   initial begin
     foreach (aborted_frames[k, r]) aborted_frames[k][r] = 0;
+    foreach (cut_blocks[k]) cut_blocks[k] = 0;
   end
 
   // Hand every frame the receiver recovered to the scoreboards
@@ -49,6 +53,7 @@
           // An event cut by a core reset of its instance, on its lane or in the merged stream
           if (item.cut || item.reason == int'(tgr_agg_pkg::ABORT_SOURCE_RESET)) begin
             blocks = item.blocks;
+            cut_blocks[k] = blocks.size();
             cut_event(k, blocks);
           end
         end else begin
