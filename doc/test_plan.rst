@@ -1505,6 +1505,14 @@ quad_cut_held                  the same with the lane held at the reset, so that
 quad_cut_enter                 the same, followed by Enter with the instance held
                                in reset
 quad_cut_agg_reset             the same, followed by a core reset of ``tgr_agg``
+quad_stage_reset_raw           instance reset in the recovery toward independent
+                               mode, swept over the cycles around the raw blocks
+                               on its lane: the raw head that leaves the input
+                               stage in the first cycle of the reset goes ahead
+                               of the notice and decodes, the cut event holds
+                               every block of it on the lane, no other raw block
+                               from before the reset is sent, and the test fails
+                               when no trial hits that cycle
 quad_stall                     lanes stalled for long stretches
 quad_regs                      register-file reset, the APB decode of every select
                                value and an access in the first cycle after each

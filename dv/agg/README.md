@@ -61,12 +61,15 @@ the lane in the recovery). An offer found among the blocks taken before the
 reset goes ahead of the notice. The notice takes its place as soon as the lane
 offers a block that goes after it, or when the lane holds no block and no
 scrambled block taken before the reset is left to come. In the recovery
-scrambled blocks are dropped, so none is awaited there. On an independent lane
-the notice closes an open event as cut, which is handed on in `frames` with
-`cut` set, and the lane then awaits resynchronization, so the first idle of
-the instance, scrambled from all ones, is discarded. A lane that has shown no
-marker since the last restart is in the recovery and discards nothing. On a
-member lane the notice is dropped.
+scrambled blocks are dropped, so none is awaited there. A raw block taken
+before the reset is awaited instead, up to the offers of the cycle after the
+first cycle of the reset, because the raw head of the input stage can leave
+toward its lane only in that first cycle and is offered in the next. On an
+independent lane the notice closes an open event as cut, which is handed on in
+`frames` with `cut` set, and the lane then awaits resynchronization, so the
+first idle of the instance, scrambled from all ones, is discarded. A lane that
+has shown no marker since the last restart is in the recovery and discards
+nothing. On a member lane the notice is dropped.
 
 ### Ports
 
@@ -207,6 +210,23 @@ rule.
 | `quad_cut_enter` | Enter at N = 4, 1, 2, 2, 4 and 1 while the instance is held in reset: a lane of the group sees the marker round next, a lane that goes off sees the first idle after the Leave |
 | `quad_cut_agg_reset` | a core reset of `tgr_agg` toward a random mode, with the instance leaving its reset inside the `tgr_agg` reset or after the recovery: the notice is followed by the restart |
 
+`quad_stage_reset_raw` aims at the raw block that leaves an input stage in the
+first cycle of an instance reset. It triggers a long event on every instance
+inside a core reset of `tgr_agg` with `MODE.BONDED` clear, so that each
+instance sends the event raw in the recovery toward independent mode, and
+enters the reset of each instance 1 to 12 cycles after the first block taken
+on its lane. Over 12 rounds every instance sees every offset. A trial hits
+when the lane offers, in the cycle after the first cycle of the reset, a block
+that descrambles to a raw block taken from the instance before the reset. The
+test prints the number of hits and fails without one. In every trial the cut
+event must hold exactly the blocks of the event that the lane carried up to
+that cycle (none cut when no block of the event was on the lane), no other raw
+block taken before the reset may reach the lane during the reset, and the next
+event of every instance must arrive. On seeds 1 to 10, run as `python3
+dv/run_tests.py --seeds 10 --first-seed 1 quad_stage_reset_raw`, 8 of the 48
+trials hit on each seed (4 headers and 4 data blocks, at 6 and 12 cycles after
+the first take).
+
 ## Input stage figures
 
 The input stage takes a scrambled block only when it is empty and the
@@ -241,10 +261,11 @@ dv/run_tests.py --seeds N --first-seed 1 NAME`.
 - The ready of the input stage is checked through the blocks it takes behind
   a stalled lane and in the first cycle after a core reset of `tgr_agg`, not
   cycle by cycle against a model of the stage.
-- The raw block that may leave an input stage toward its lane in the first
-  cycle of an instance reset, in the recovery toward independent mode, is not
-  aimed at. The receiver awaits no raw block at such a reset, so its notice
-  would fall ahead of that block.
+- `quad_stage_reset_raw` runs with no lane stalls, so a raw head that leaves
+  in the first cycle of the reset is always taken in the cycle it is offered,
+  and the receiver's wait for a held offer is not reached there. No trial hits
+  a raw trailer or service block, and no test of the `tgr_agg` bench aims at
+  that cycle.
 - In `agg_stage_leave_reset` a lane that is off during the Leave last
   carried its own instance's blocks, so no handover marker goes in front of
   the held block there. A last marker round offered in the first cycle of the
