@@ -1087,8 +1087,7 @@ module tb_bond_rx
   // scrambled block handed over before the reset is to come.
   function automatic bit notice_due(int lane);
     if (i_lane_valid[lane] && !o_lane_ready[lane]) begin
-      return
-          !ahead_of(notices[lane][0], offer_cycle[lane], offer_matched[lane], offer_number[lane])
+      return !ahead_of(notices[lane][0], offer_cycle[lane], offer_matched[lane], offer_number[lane])
           && (offer_matched[lane] || !held_before(lane, notices[lane][0]));
     end
     return !held_before(lane, notices[lane][0]);
