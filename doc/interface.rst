@@ -558,9 +558,39 @@ A lane that leaves the core reset in raw mode offers raw blocks without an
 idle first, and the chip block that asked for raw mode sees the reset itself.
 
 ``i_presetn`` low returns every register and counter to its reset value and
-empties the queue of service frames. A frame that the lane has already taken
-is still sent. The core keeps running on its active LATENCY and WINDOW until
-the next BCR.
+empties the queue of service frames. The core keeps running on its active
+LATENCY and WINDOW until the next BCR.
+
+The lane is not reset by ``i_presetn``, and a frame that it has taken from the
+queue is still sent. The queue is emptied at the end of the first cycle in
+which ``i_presetn`` is low (cycle ``R``), so a frame that the lane takes in
+cycle ``R`` is still sent too. Of the frames queued before the reset and not
+taken on the lane by the end of cycle ``R``, the ones still sent are the
+oldest, in queue order and ahead of every frame queued after the reset. Every
+other frame queued before the reset is never sent. How many are still sent
+depends on ``o_lane_raw`` in cycle ``R``:
+
+============  ================================================================
+Lane mode     Frames from before the reset still sent
+============  ================================================================
+Normal        the frame, if any, that the lane offers in cycle ``R + 1`` or
+              ``R + 2``
+Raw           at most two, and none when the lane offers no block in cycle
+              ``R + 1``
+============  ================================================================
+
+In normal mode the lane holds one block at a time and takes it from the queue
+two cycles before it offers it, so the rule is exact. This includes PRBS
+mode, in which the lane takes no frame from the queue. In raw mode the lane
+can hold a second block behind the offered one, which the ports do not show.
+Two frames are held when the lane is stalled in raw mode while
+``i_lane_raw`` stays high, outside an event, with no event word waiting and
+at least two frames queued.
+
+Nothing is queued while ``i_presetn`` is low, so a longer pulse has the same
+outcome as a pulse of one cycle, and the lane keeps offering the frames it
+holds during the pulse. A core reset still loses the frames that the lane
+holds.
 
 No port accepts a transfer while the logic behind it is in reset:
 ``o_cg_ready`` is low and strobes are ignored while ``i_rst_n`` is low,
@@ -872,6 +902,46 @@ removed without a trace. The other sources are not affected. While the
 instance is in core reset its level ``o_lane_raw`` equals its request, and
 its staged level follows once the kept scrambled blocks have left the input
 stage, so it never holds up a mode change.
+
+Register-file reset
+~~~~~~~~~~~~~~~~~~~
+
+``i_presetn`` resets the five register files and nothing else in
+``tgr_agg``, so a block that ``tgr_agg`` has taken from an instance is never
+dropped by it. In bonded mode the frames in the source FIFOs and the raw
+blocks that the instances still hold drain on the bonded lanes during the
+Leave step that the reset starts. Each instance empties its own queue of
+service frames and keeps the frames that its lane holds, as specified for
+``tgr_top``.
+
+Let cycle ``R`` be the first cycle in which ``i_presetn`` is low. For each
+instance, of the frames queued before the reset and not taken on a chip lane
+by the end of cycle ``R``, the ones still sent are the oldest, in queue order
+and ahead of every frame of that instance queued after the reset. Every
+other frame queued before the reset is never sent. The ports do not show how
+many frames the instance lane and ``tgr_agg`` hold, so only a bound is
+given, by the mode in force in cycle ``R``:
+
+====================================  =======  ===============================
+Mode in force in cycle ``R``          At most  Frames held
+====================================  =======  ===============================
+Independent, no step running          3        one in the instance lane, one
+                                               in the input stage and one in
+                                               the lane register
+Bonded at ``N`` lanes, no step        41 + N   two in the instance lane, two
+running                                        in the input stage, SRC_DEPTH
+                                               in the source FIFO, and 5 + N
+                                               between the source FIFOs and
+                                               the lanes
+A step or the recovery running        45       the places of both rows above,
+                                               counting all four lane
+                                               registers
+====================================  =======  ===============================
+
+A bound is reached when the lanes that carry the instance are stalled while
+they offer its frames, and no other instance sends frames. A core reset of
+the instance or of ``tgr_agg`` still loses blocks as specified for those
+resets.
 
 Mode changes
 ------------
@@ -1205,7 +1275,9 @@ the last marker round
 Instance reset in the cycle its frame's    the pop counts, the frame has
 first block leaves its FIFO                started, and an abort follows it
 ``i_presetn`` while bonded                 MODE returns to 0 and a Leave step
-                                           runs; the lanes keep running
+                                           runs; the lanes keep running, and
+                                           the blocks in the source FIFOs
+                                           drain (see Register-file reset)
 COUNTER_CLEAR and an increment in one      counter reads 0 after the cycle
 cycle
 APB select 5 to 7                          ``o_pslverr``, nothing changes
