@@ -9,6 +9,7 @@ module tb_lane_rx
     input  logic        i_rst_n,
     input  logic        i_lane_valid,
     input  logic [65:0] i_lane_block,
+    input  logic        i_lane_raw,
     output logic        o_lane_ready
 );
 
@@ -56,6 +57,7 @@ module tb_lane_rx
   bit have_take = 0;
   longint unsigned last_take = 0;
   bit ready_since_take = 0;
+  bit last_take_raw = 0;
   logic prev_valid = 0;
   logic prev_ready = 0;
   logic prev_rst_n = 0;
@@ -79,6 +81,29 @@ module tb_lane_rx
       descrambler = {descrambler[SCRAMBLER_W-2:0], raw[i]};
     end
     return payload;
+  endfunction
+
+  // Payload of a block without advancing the descrambler
+  function automatic logic [63:0] peek_payload(logic [65:0] block, bit raw_block);
+    logic [SCRAMBLER_W-1:0] state;
+    logic [63:0] payload;
+    if (raw_block) return block[65:2];
+    state = descrambler;
+    for (int i = 0; i < 64; i++) begin
+      payload[i] = block[2+i] ^ state[38] ^ state[57];
+      state = {state[SCRAMBLER_W-2:0], block[2+i]};
+    end
+    return payload;
+  endfunction
+
+  // Report the offered block to the model while it settles a register-file reset
+  function automatic void report_offer();
+    logic [63:0] payload;
+    bit service;
+    payload = peek_payload(i_lane_block, i_lane_raw);
+    service = i_lane_valid && i_lane_block[1:0] == SYNC_CTRL && payload[7:0] == BT_SERVICE;
+    scoreboard_h.model.lane_offer(i_lane_valid, service, payload[15:8], payload[31:16],
+                                  payload[63:32]);
   endfunction
 
   // Check one PRBS-31 block against both conventions of an all-ones start
@@ -195,7 +220,7 @@ module tb_lane_rx
   endfunction
 
   // Handle one block taken by the serializer
-  function automatic void take_block(logic [65:0] block);
+  function automatic void take_block(logic [65:0] block, bit raw_block);
     logic [1:0] sync;
     logic [63:0] raw;
     logic [63:0] payload;
@@ -208,13 +233,21 @@ module tb_lane_rx
     waiting = in_event || scoreboard_h.model.data_waiting();
     check(sync == SYNC_DATA || sync == SYNC_CTRL, $sformatf("bad sync header %b", sync));
 
-    // PRBS blocks come only between events
-    if (sync == SYNC_DATA && !in_event && !expect_idle && (in_prbs || prbs_allowed)) begin
-      prbs_block(raw);
-      void'(descramble(raw));
-      return;
+    // Take a raw block unscrambled, with no idle after a core reset
+    if (raw_block) begin
+      expect_idle = 0;
+      in_prbs = 0;
+      payload = raw;
+    end else begin
+
+      // PRBS blocks come only between events
+      if (sync == SYNC_DATA && !in_event && !expect_idle && (in_prbs || prbs_allowed)) begin
+        prbs_block(raw);
+        void'(descramble(raw));
+        return;
+      end
+      payload = descramble(raw);
     end
-    payload = descramble(raw);
     if (in_prbs) begin
       in_prbs = 0;
       prbs_exits++;
@@ -317,22 +350,27 @@ module tb_lane_rx
       stream.delete();
     end else begin
 
-      // Check block spacing and holding
-      if (i_lane_valid && have_take) begin
+      // Check block spacing and holding, which raw mode does not pace
+      if (i_lane_valid && have_take && !i_lane_raw) begin
         check(cycle - last_take >= BLOCK_CYCLES, $sformatf(
               "block offered %0d cycles after the previous one", cycle - last_take));
       end
       if (prev_rst_n && prev_valid && !prev_ready) begin
         check(i_lane_valid && i_lane_block == prev_block, "lane block changed while stalled");
       end
-      if (have_take && cycle - last_take == BLOCK_CYCLES && ready_since_take) begin
+      if (have_take && cycle - last_take == BLOCK_CYCLES && ready_since_take && !last_take_raw &&
+          !i_lane_raw) begin
         check(i_lane_valid, "no block at full rate with the lane ready");
       end
       ready_since_take = ready_since_take && o_lane_ready;
+
+      // Report the offer before the take, so a held frame is known when it arrives
+      report_offer();
       if (i_lane_valid && o_lane_ready) begin
-        take_block(i_lane_block);
+        take_block(i_lane_block, i_lane_raw);
         have_take = 1;
         last_take = cycle;
+        last_take_raw = i_lane_raw;
         ready_since_take = 1;
       end
     end

@@ -165,14 +165,27 @@ package tb_model_pkg;
     bit monitor_lingering;
 
     // Frames from before the last register-file reset
-    // lane_frames is set by the testbench to the frames that may have left
-    // the queue unseen at the ports it watches. reset_frames_left counts the
-    // old frames, readback or monitor, that may still arrive, and -1 means
-    // any number.
+    // Every frame queued in the first cycle of the reset (R) becomes old.
+    // lane_frames is set by the testbench to the most old frames that the
+    // mode in force lets through, and -1 means any number. An old frame
+    // counts against it only when it was taken on the lane after R. With
+    // lane_watched set, the testbench reports the lane offers of R + 1 and
+    // R + 2 through lane_offer, which settle the count.
     int lane_frames = LANE_FRAMES_PACED;
-    int reset_frames_left = 0;
-    bit monitor_before_reset;
+    bit lane_raw;
+    bit lane_watched;
     longint unsigned apb_reset_cycle;
+    longint unsigned reset_cycle;
+    bit reset_raw;
+    int reset_bound;
+    int reset_sent;
+    bit reset_open;
+    bit reset_due;
+    logic [7:0] held_kind;
+    logic [15:0] held_addr;
+    logic [31:0] held_value;
+    longint unsigned resets_with_held_frame;
+    bit monitor_before_reset;
 
     function new();
       apb_reset();
@@ -195,49 +208,75 @@ package tb_model_pkg;
       monitor_before_reset = 1;
     endfunction
 
-    // Empty the service queue at a register-file reset
-    // Only frames that the lane had taken are still sent. The lane takes them
-    // in queue order, so the old frames that arrive are a prefix of the queue,
-    // and at most lane_frames of them. A head that a core reset may have lost
-    // does not count. The cut is repeated in every cycle of the reset and
-    // never widens the room left by the first cycle.
+    // Mark the queued frames as old in the first cycle of a reset
+    // Nothing is queued during the reset, so the later cycles of a long
+    // pulse change nothing.
     function void cut_service_queue();
-      readback_t kept[$];
-      int room;
-      if (apb_reset_cycle + 1 == cycle) room = reset_frames_left;
-      else room = lane_frames;
-      apb_reset_cycle   = cycle;
-      reset_frames_left = room;
-
-      // Keep the possibly lost head and the frames the lane may hold
+      bit later_cycle;
+      later_cycle = apb_reset_cycle + 1 == cycle;
+      apb_reset_cycle = cycle;
+      if (later_cycle) return;
+      reset_cycle = cycle;
+      reset_raw = lane_raw;
+      reset_bound = lane_frames;
+      reset_sent = 0;
+      reset_open = 1;
+      reset_due = 0;
       foreach (readbacks[i]) begin
-        if (room == 0) break;
-        kept.push_back(readbacks[i]);
         if (!readbacks[i].before_reset) points.frames_kept_at_reset++;
-        kept[$].before_reset = 1;
-        if (!(i == 0 && readbacks[i].may_lose) && room > 0) room--;
+        readbacks[i].before_reset = 1;
       end
-      points.frames_cut_at_reset += readbacks.size() - kept.size();
-      readbacks = kept;
     endfunction
 
-    // Count an old frame that arrived; returns 0 when the lane cannot have held it
+    // Settle the old frames from the lane offers after the reset
+    // In normal mode the frame offered in R + 1 or R + 2 is the one old frame
+    // still sent, and in raw mode none is sent when nothing is offered in
+    // R + 1.
+    function void lane_offer(bit valid, bit service, logic [7:0] kind, logic [15:0] addr,
+                             logic [31:0] value);
+      if (!lane_watched || !reset_open) return;
+      if (reset_raw) begin
+        if (cycle == reset_cycle + 1 && !valid) end_frames_before_reset();
+        return;
+      end
+      if (cycle != reset_cycle + 1 && cycle != reset_cycle + 2) return;
+      if (valid && service && !reset_due && reset_sent == 0) begin
+        reset_due  = 1;
+        held_kind  = kind;
+        held_addr  = addr;
+        held_value = value;
+        resets_with_held_frame++;
+      end
+      if (cycle == reset_cycle + 2 && !reset_due && reset_sent == 0) end_frames_before_reset();
+    endfunction
+
+    // Count an old frame taken after the reset; returns 0 when more arrive than the rule lets through
     function bit take_frame_before_reset();
-      if (reset_frames_left == 0) return 0;
+      if (!reset_open) return 0;
       points.frames_after_reset++;
-      if (reset_frames_left < 0) return 1;
-      reset_frames_left--;
-      if (reset_frames_left == 0) end_frames_before_reset();
+      reset_sent++;
+      reset_due = 0;
+      if (reset_bound >= 0 && reset_sent > reset_bound) return 0;
+
+      // A watched lane has let through every old frame it held
+      if (lane_watched && reset_sent == reset_bound) end_frames_before_reset();
       return 1;
+    endfunction
+
+    // Whether an old frame is the one the lane offered after the reset
+    function bit held_frame_is(logic [7:0] kind, logic [15:0] addr, logic [31:0] value);
+      return !reset_due || (held_kind == kind && held_addr == addr && held_value == value);
     endfunction
 
     // Drop the old frames once none can still arrive
     function void end_frames_before_reset();
       readback_t kept[$];
-      if (reset_frames_left > 0) reset_frames_left = 0;
+      reset_open = 0;
+      reset_due  = 0;
       foreach (readbacks[i]) begin
         if (!readbacks[i].before_reset) kept.push_back(readbacks[i]);
       end
+      points.frames_cut_at_reset += readbacks.size() - kept.size();
       readbacks = kept;
     endfunction
 
@@ -259,8 +298,12 @@ package tb_model_pkg;
       single_flips = 0;
       double_flips = 0;
 
-      // The lane loses a frame it had already taken
-      if (readbacks.size() > 0) readbacks[0].may_lose = 1;
+      // The lane loses the frames it had already taken, two in raw mode
+      foreach (readbacks[i]) begin
+        if (i > int'(lane_raw)) break;
+        readbacks[i].may_lose = 1;
+      end
+      reset_due = 0;
       store.delete();
       entries_held = 0;
       refs.delete();

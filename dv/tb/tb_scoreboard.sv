@@ -258,11 +258,40 @@ package tb_scoreboard_pkg;
       return frame.may_lose || frame.before_reset;
     endfunction
 
+    // Check an old frame that arrived after a register-file reset
+    // One that the lane took by the first cycle of the reset does not count.
+    function void old_frame(logic [7:0] kind, logic [15:0] addr, logic [31:0] value,
+                            longint unsigned taken_cycle);
+      string what;
+      what = kind == SVC_READBACK ? "readback" : "monitor";
+      if (taken_cycle <= model.reset_cycle) return;
+      check(model.held_frame_is(kind, addr, value), $sformatf(
+            "%s frame of 0x%03h value 0x%08h after the register-file reset, the lane offered the %s frame of 0x%03h value 0x%08h",
+            what,
+            addr,
+            value,
+            model.held_kind == SVC_READBACK ? "readback" : "monitor",
+            model.held_addr,
+            model.held_value
+            ));
+      check(model.take_frame_before_reset(), $sformatf(
+            "%s frame of 0x%03h from before the register-file reset, more than the %0d the lane can hold",
+            what,
+            addr,
+            model.reset_bound
+            ));
+    endfunction
+
     // Service frames
-    function void on_service(logic [7:0] kind, logic [15:0] addr, logic [31:0] value);
+    // taken_cycle is the cycle in which the frame was taken on the lane, when
+    // that is earlier than its delivery.
+    function void on_service(logic [7:0] kind, logic [15:0] addr, logic [31:0] value,
+                             longint taken_cycle = -1);
       readback_t frame;
       int found;
       bit cut;
+      longint unsigned taken;
+      taken = taken_cycle < 0 ? cycle : longint'(taken_cycle);
       if (verbose) info($sformatf("service frame kind %0d of 0x%03h value 0x%08h", kind, addr, value));
       if (kind == SVC_READBACK) begin
         readback_frames++;
@@ -314,12 +343,14 @@ package tb_scoreboard_pkg;
 
         // Count an old frame against the lane, and end the old ones at a new frame
         if (found >= 0 && frame.before_reset) begin
-          check(model.take_frame_before_reset(), $sformatf(
-                "readback frame of 0x%03h from before the register-file reset, more than the lane can hold",
-                addr
-                ));
+          old_frame(kind, addr, value, taken);
         end else if (found >= 0) begin
-          model.end_frames_before_reset();
+          check(!model.reset_due, $sformatf(
+                "readback frame of 0x%03h queued after the register-file reset arrived ahead of the frame of 0x%03h that the lane held",
+                addr,
+                model.held_addr
+                ));
+          if (model.reset_open) model.end_frames_before_reset();
         end
         check(frame.addr == addr, $sformatf(
               "readback frame address 0x%03h, expected 0x%03h", addr, frame.addr));
@@ -334,8 +365,10 @@ package tb_scoreboard_pkg;
         monitor_log.push_back('{addr: addr, value: value, cycle: cycle});
         check(monitor_allowed, "monitor frame while monitoring is off");
         if (model.monitor_before_reset) begin
-          check(model.take_frame_before_reset(),
-                "monitor frame from before the register-file reset, more than the lane can hold");
+          check(model.reset_open || taken <= model.reset_cycle, $sformatf(
+                "monitor frame of 0x%03h from before the register-file reset after the old frames had ended",
+                addr));
+          if (model.reset_open) old_frame(kind, addr, value, taken);
         end
         check(addr >= REG_LOST_HITS && addr <= REG_SCRUBBED && addr[1:0] == 0, $sformatf(
               "monitor frame of address 0x%03h", addr));
@@ -440,6 +473,9 @@ package tb_scoreboard_pkg;
       end
       check(model.readbacks_due() == 0, $sformatf(
             "%0d readback frames never arrived", model.readbacks_due()));
+      check(!model.reset_due, $sformatf(
+            "the frame of 0x%03h that the lane offered after the register-file reset never arrived",
+            model.held_addr));
     endfunction
 
   endclass

@@ -33,6 +33,7 @@
     logic [57:0] state;
     logic [63:0] raw;
     logic [63:0] payload;
+    if (lane_raw) return lane_block[65:2];
     state = u_lane.descrambler;
     raw   = lane_block[65:2];
     for (int i = 0; i < 64; i++) begin
@@ -127,18 +128,17 @@
     presetn = 1;
   endtask
 
-  // Keep in the model only the frame that the lane had taken, and require it
-  function automatic void keep_taken_frame(bit keep, logic [11:0] addr);
-    readback_t kept[$];
-    foreach (scoreboard_h.model.readbacks[i]) begin
-      if (keep && scoreboard_h.model.readbacks[i].addr == 16'(addr)) begin
-        kept.push_back(scoreboard_h.model.readbacks[i]);
-        kept[$].may_lose = 0;
-        kept[$].before_reset = 0;
-      end
-    end
-    scoreboard_h.model.end_frames_before_reset();
-    scoreboard_h.model.readbacks = kept;
+  // Check that the model took from the lane as many old frames as the test aimed at
+  function automatic void expect_held_frames(int held);
+    int settled;
+    settled = scoreboard_h.model.reset_sent + int'(scoreboard_h.model.reset_due);
+    check(settled == held && (held > 0 || !scoreboard_h.model.reset_open), $sformatf(
+          "the model expects %0d frames from before the reset (%0d sent, old frames %s), the lane held %0d",
+          settled,
+          scoreboard_h.model.reset_sent,
+          scoreboard_h.model.reset_open ? "open" : "ended",
+          held
+          ));
   endfunction
 
   // Run triggered traffic and expect served events
@@ -215,7 +215,7 @@
     queue_watch = 1;
     queue_taken = 0;
     pulse_presetn(8, release_in_reset ? 3 : -1);
-    keep_taken_frame(!queue_taken, REG_CAL_DELAY);
+    expect_held_frames(1);
     if (release_in_reset) begin
       check(queue_taken && queue_taken_in_reset, "held block not taken during the reset");
     end else begin
@@ -321,7 +321,7 @@
 
     // Reset the register file with the four frames waiting
     pulse_presetn(6, -1);
-    keep_taken_frame(0, '0);
+    expect_held_frames(0);
     if (stalled) begin
 
       // The emptied queue takes four frames and refuses a fifth
@@ -428,4 +428,215 @@
           ));
     end
     info($sformatf("%0d readback frames compared with the expected list", count));
+  endtask
+
+  // Registers whose readback frames the raw and offset tests queue, with distinct values
+  localparam int SWEEP_FRAMES = 6;
+  localparam logic [11:0] SWEEP_REGS[SWEEP_FRAMES] = '{
+      REG_CAL_DELAY,
+      REG_CAL_TAG,
+      REG_MON_PERIOD,
+      REG_LATENCY,
+      REG_WINDOW,
+      REG_LANE_CTRL
+  };
+
+  // Program distinct values into the swept registers
+  task automatic program_sweep_regs(int serial);
+    /* verilator no_inline_task */
+    apb_write(REG_CAL_DELAY, 200 + serial);
+    apb_write(REG_CAL_TAG, serial % 32);
+    apb_write(REG_MON_PERIOD, 3000 + serial);
+    apb_write(REG_LATENCY, 400 - serial);
+    apb_write(REG_WINDOW, 1 + serial % 3);
+    apb_write(REG_LANE_CTRL, 0);
+  endtask
+
+  // Ask for a lane mode and wait until it is in force
+  task automatic set_lane_raw(bit raw);
+    /* verilator no_inline_task */
+    int waited;
+    lane_raw_request = raw;
+    waited = 0;
+    while (lane_raw !== raw && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(lane_raw === raw, $sformatf("o_lane_raw still %b 200 cycles after the request %0d",
+                                      lane_raw, raw));
+    if (raw) info($sformatf("lane in raw mode after %0d cycles", waited));
+    else info($sformatf("lane in normal mode after %0d cycles", waited));
+  endtask
+
+  // Compare the readback frames since an entry of the log with the expected list
+  task automatic compare_log(int first, string what);
+    /* verilator no_inline_task */
+    int count;
+    frame_expect_t expected;
+    count = scoreboard_h.readback_log.size() - first;
+    check(count == queue_expected.size(), $sformatf(
+          "%s: %0d readback frames, expected %0d", what, count, queue_expected.size()));
+    for (int i = 0; i < count && i < queue_expected.size(); i++) begin
+      expected = queue_expected[i];
+      check(scoreboard_h.readback_log[first+i].addr == 16'(expected.addr) &&
+                (!expected.value_known ||
+                 scoreboard_h.readback_log[first+i].value == expected.value), $sformatf(
+            "%s: readback frame %0d of 0x%03h value %0d, expected the %s of 0x%03h value %0d",
+            what,
+            i,
+            scoreboard_h.readback_log[first+i].addr,
+            scoreboard_h.readback_log[first+i].value,
+            expected.what,
+            expected.addr,
+            expected.value
+            ));
+    end
+  endtask
+
+  // Reset with frames held on a stalled raw lane
+  // With at least two frames queued the lane holds the first two, and only
+  // those may arrive. An APB read of CAL_DELAY goes in the first cycle after
+  // the reset.
+  task automatic raw_reset_held(int frames, int cycles_low, int serial);
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    logic [65:0] held_block;
+    bit error;
+    int first;
+    int held;
+    int waited;
+    held = frames < 2 ? frames : 2;
+    info($sformatf("raw lane stalled with %0d readback frames queued, reset of %0d cycles", frames,
+                   cycles_low));
+    program_sweep_regs(serial);
+    set_lane_raw(1);
+    lane_stall(1);
+    repeat (10) @(negedge clk);
+    check(!lane_valid, "raw lane offers a block with nothing queued");
+
+    // Queue the frames one by one so the lane can take the first two
+    queue_expected.delete();
+    first = scoreboard_h.readback_log.size();
+    for (int i = 0; i < frames; i++) begin
+      queue_frame(SWEEP_REGS[i], i < 2, $sformatf("frame F%0d", i + 1));
+      repeat (3) @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (frames > 0) check(offered_service(), "no service block offered on the stalled raw lane");
+    else check(!lane_valid, "raw lane offers a block with nothing queued");
+    held_block = lane_block;
+
+    // Reset, read in the first cycle after it, and keep the lane stalled a while
+    pulse_presetn(cycles_low, -1);
+    u_apb.transfer(0, REG_CAL_DELAY, 0, 0, value, error, 1);
+    check(!error && value == 100, $sformatf(
+          "CAL_DELAY reads %0d error %0d in the first cycle after the reset", value, error));
+    check(scoreboard_h.model.reset_raw && scoreboard_h.model.reset_bound == LANE_FRAMES_RAW,
+          $sformatf("the model took the reset for raw mode %0d with room for %0d frames",
+                    scoreboard_h.model.reset_raw, scoreboard_h.model.reset_bound));
+    repeat (20) @(negedge clk);
+    if (frames > 0) begin
+      check(lane_valid && lane_block == held_block, "held raw block changed by the reset");
+    end
+
+    // Release and wait for the held frames
+    lane_stall(0);
+    waited = 0;
+    while (scoreboard_h.readback_log.size() - first < held && waited < OFFER_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (100) @(negedge clk);
+    info($sformatf("%0d of %0d frames arrived after the reset, %0d expected, at most %0d allowed",
+                   scoreboard_h.readback_log.size() - first, frames, held, LANE_FRAMES_RAW));
+    compare_log(first, $sformatf("raw lane with %0d frames queued", frames));
+    set_lane_raw(0);
+    run_crossings(10);
+  endtask
+
+  task automatic test_svc_reset_raw();
+    /* verilator no_inline_task */
+    hits_mean = 2;
+    drain = 8;
+    start_up(20, 4);
+    run_crossings(20);
+    raw_reset_held(SWEEP_FRAMES, 1, 0);
+    raw_reset_held(SWEEP_FRAMES, 6, 1);
+    raw_reset_held(1, 3, 2);
+    raw_reset_held(2, 1, 3);
+    raw_reset_held(0, 2, 4);
+    drain_events();
+    check_counters();
+  endtask
+
+  // Reset at each offset from a burst of four readback frames on a running lane
+  // The frame offered in R + 1 or R + 2 must arrive, and no other one.
+  task automatic test_svc_reset_offset();
+    /* verilator no_inline_task */
+    int first;
+    int arrived;
+    int expected;
+    int cases[3];
+    bit offered[2];
+    logic [63:0] payload[2];
+    longint unsigned reset_at;
+    string where;
+    hits_mean = 2;
+    drain = 8;
+    start_up(20, 4);
+    run_crossings(20);
+    cases = '{0, 0, 0};
+    for (int offset = 0; offset < 24; offset++) begin
+      program_sweep_regs(offset);
+      wait_readbacks(400);
+      repeat (int'(urange(0, 5))) @(negedge clk);
+      for (int i = 0; i < 4; i++) queue_frame(SWEEP_REGS[i], 0, "swept frame");
+      repeat (offset) @(negedge clk);
+      first = scoreboard_h.readback_log.size();
+
+      // Pulse the reset and note the offers of R + 1 and R + 2
+      presetn = 0;
+      for (int i = 0; i < 2; i++) begin
+        @(negedge clk);
+        offered[i] = offered_service();
+        payload[i] = offered_payload();
+      end
+      repeat (urange(0, 3)) @(negedge clk);
+      presetn = 1;
+      reset_at = scoreboard_h.model.reset_cycle;
+      repeat (60) @(negedge clk);
+
+      // Count the frames taken after R
+      arrived = 0;
+      for (int i = first; i < scoreboard_h.readback_log.size(); i++) begin
+        if (scoreboard_h.readback_log[i].cycle > reset_at) arrived++;
+      end
+      expected = (offered[0] || offered[1]) ? 1 : 0;
+      where = offered[0] ? "R + 1" : offered[1] ? "R + 2" : "neither";
+      cases[offered[0] ? 0 : offered[1] ? 1 : 2]++;
+      info($sformatf("offset %0d: frame offered in %s, %0d old frames arrived, expected exactly %0d",
+                     offset, where, arrived, expected));
+      check(arrived == expected, $sformatf(
+            "offset %0d: %0d frames from before the reset arrived, expected %0d", offset, arrived,
+            expected));
+      if (expected == 1 && arrived >= 1) begin
+        logic [63:0] held;
+        held = offered[0] ? payload[0] : payload[1];
+        for (int i = first; i < scoreboard_h.readback_log.size(); i++) begin
+          if (scoreboard_h.readback_log[i].cycle > reset_at) begin
+            check(scoreboard_h.readback_log[i].addr == held[31:16] &&
+                      scoreboard_h.readback_log[i].value == held[63:32], $sformatf(
+                  "offset %0d: frame of 0x%03h arrived, the lane offered 0x%03h", offset,
+                  scoreboard_h.readback_log[i].addr, held[31:16]));
+            break;
+          end
+        end
+      end
+    end
+    info($sformatf("resets with the frame offered in R + 1: %0d, in R + 2: %0d, none: %0d",
+                   cases[0], cases[1], cases[2]));
+    check(cases[0] > 0 && cases[1] > 0 && cases[2] > 0,
+          "the offsets did not reach every case of the normal-mode rule");
+    drain_events();
+    check_counters();
   endtask

@@ -113,6 +113,7 @@ module tb_top;
       .i_rst_n     (rst_n),
       .i_lane_valid(lane_valid),
       .i_lane_block(lane_block),
+      .i_lane_raw  (lane_raw),
       .o_lane_ready(lane_ready)
   );
 
@@ -157,6 +158,15 @@ module tb_top;
 
   // Count cycles between falling edges so every sampling process sees one value
   always @(negedge clk) cycle++;
+
+  // Give the model the lane mode that decides which frames survive a register-file reset
+  always @(negedge clk) begin
+    if (scoreboard_h != null) begin
+      scoreboard_h.model.lane_raw = lane_raw;
+      scoreboard_h.model.lane_frames = lane_raw ? LANE_FRAMES_RAW : LANE_FRAMES_PACED;
+      scoreboard_h.model.lane_watched = 1;
+    end
+  end
 
   // Watchdog on event progress while the lane is free
   int idle_cycles = 0;
@@ -2721,6 +2731,8 @@ module tb_top;
       "core_reset_random": test_core_reset_random();
       "core_reset_sweep": test_core_reset_sweep();
       "apb_reset_queue": test_apb_reset_queue();
+      "svc_reset_raw": test_svc_reset_raw();
+      "svc_reset_offset": test_svc_reset_offset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
