@@ -249,6 +249,7 @@ plan_counters = {
     "Late record taken in the cycle before a core reset": ["late before reset"],
     "Readback frame dropped at a register-file reset": ["frames dropped at a register-file reset"],
     "Held frame sent after a register-file reset": ["old frames after a register-file reset"],
+    "Two frames held on a raw lane at a reset": ["two raw frames after a register-file reset"],
 }
 plan = []
 try:

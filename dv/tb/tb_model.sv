@@ -85,6 +85,7 @@ package tb_model_pkg;
     longint unsigned frames_cut_at_reset;
     longint unsigned frames_kept_at_reset;
     longint unsigned frames_after_reset;
+    longint unsigned raw_pairs_after_reset;
     longint unsigned bcr_in_old_schedule;
     longint unsigned most_refs;
   } points_t;
@@ -257,6 +258,7 @@ package tb_model_pkg;
       reset_sent++;
       reset_due = 0;
       if (reset_bound >= 0 && reset_sent > reset_bound) return 0;
+      if (reset_raw && reset_sent == 2) points.raw_pairs_after_reset++;
 
       // A watched lane has let through every old frame it held
       if (lane_watched && reset_sent == reset_bound) end_frames_before_reset();

@@ -264,6 +264,10 @@ package tb_scoreboard_pkg;
                             longint unsigned taken_cycle);
       string what;
       what = kind == SVC_READBACK ? "readback" : "monitor";
+      if (verbose) begin
+        info($sformatf("%s frame of 0x%03h from before the reset, taken in cycle %0d, reset in cycle %0d",
+                       what, addr, taken_cycle, model.reset_cycle));
+      end
       if (taken_cycle <= model.reset_cycle) return;
       check(model.held_frame_is(kind, addr, value), $sformatf(
             "%s frame of 0x%03h value 0x%08h after the register-file reset, the lane offered the %s frame of 0x%03h value 0x%08h",
@@ -329,7 +333,10 @@ package tb_scoreboard_pkg;
             void'(model.readbacks.pop_front());
           end
         end else begin
-          repeat (found) void'(model.readbacks.pop_front());
+          repeat (found) begin
+            frame = model.readbacks.pop_front();
+            if (frame.before_reset) model.points.frames_cut_at_reset++;
+          end
           if (may_be_missing(model.readbacks[0])) begin
             for (int i = 1; i < model.readbacks.size(); i++) begin
               if (!may_be_missing(model.readbacks[i])) begin

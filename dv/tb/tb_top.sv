@@ -610,10 +610,11 @@ module tb_top;
          free_list_errors
          ));
     info($sformatf(
-         "cover: frames dropped at a register-file reset %0d, frames kept at a register-file reset %0d, old frames after a register-file reset %0d",
+         "cover: frames dropped at a register-file reset %0d, frames kept at a register-file reset %0d, old frames after a register-file reset %0d, two raw frames after a register-file reset %0d",
          model_h.points.frames_cut_at_reset,
          model_h.points.frames_kept_at_reset,
-         model_h.points.frames_after_reset
+         model_h.points.frames_after_reset,
+         model_h.points.raw_pairs_after_reset
          ));
     info($sformatf(
          "cover: groups out of entries %0d, repairs on BCR %0d, PRBS exits %0d, first blocks after reset %0d",
