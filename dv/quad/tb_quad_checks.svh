@@ -8,11 +8,48 @@
   longint unsigned agg_reads = 0;
   longint unsigned unmapped_accesses = 0;
 
+  // Mode in force as the bench knows it
+  // It is known from a STATUS read that shows no step running and the mode
+  // that MODE holds, until MODE is written, tgr_agg is reset or a
+  // register-file reset starts a Leave.
+  bit force_known = 0;
+  int force_lanes = 0;
+
+  function automatic void note_status(logic [31:0] value);
+    bit bonded;
+    int lanes;
+    bonded = value[tgr_agg_pkg::STATUS_BONDED_BIT];
+    lanes = 1 << value[tgr_agg_pkg::STATUS_LANES_LSB+:2];
+    if (value[tgr_agg_pkg::STATUS_CHANGE_BIT]) return;
+    if (bonded != agg_model.mode[0]) return;
+    if (bonded && (value[tgr_agg_pkg::STATUS_LANES_LSB+:2] != agg_model.mode[2:1] ||
+                   value[tgr_agg_pkg::STATUS_PRBS_BIT] != agg_model.mode[3])) begin
+      return;
+    end
+    force_known = 1;
+    force_lanes = bonded ? lanes : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!agg_rst_n) force_known = 0;
+  end
+
+  // Give each chip model the bound of the mode in force and its lane level
+  always @(negedge clk) begin
+    for (int k = 0; k < INSTANCES; k++) begin
+      if (models[k] != null) begin
+        models[k].lane_frames = held_frames_bound(force_known, force_lanes);
+        models[k].lane_raw = probe_raw[k];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     logic [31:0] value;
     logic [31:0] mask;
     bit error;
     if (!presetn) begin
+      if (force_lanes != 0) force_known = 0;
       agg_model.apb_reset();
       u_rx.am_period = agg_model.am_period;
       u_rx.am_period_changed = 1;
@@ -24,6 +61,7 @@
             u_rx.am_period = int'(pwdata);
             u_rx.am_period_changed = 1;
           end
+          if (paddr[11:0] == tgr_agg_pkg::AGG_REG_MODE && !pslverr) force_known = 0;
           check(agg_model.write(paddr[11:0], pwdata, pstrb, pslverr), $sformatf(
                 "tgr_agg: APB write 0x%08h to 0x%03h (strobe %b) answered error %0d",
                 pwdata,
@@ -34,6 +72,7 @@
         end else begin
           agg_reads++;
           error = !agg_model.read_value(paddr[11:0], value, mask);
+          if (paddr[11:0] == tgr_agg_pkg::AGG_REG_STATUS && !pslverr) note_status(prdata);
           check(pslverr == error, $sformatf(
                 "tgr_agg: APB read of 0x%03h answered error %0d", paddr[11:0], pslverr));
           if (!error) begin

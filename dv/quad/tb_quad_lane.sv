@@ -79,6 +79,14 @@ module tb_quad_lane
       end
     end
 
+    // Note where each service block was taken
+    if (kind == KIND_SERVICE) begin
+      source = member ? int'(payload[tgr_agg_pkg::SERVICE_SOURCE_LSB+:2]) : LANE;
+      header.payload = payload & ~(64'h3 << tgr_agg_pkg::SERVICE_SOURCE_LSB);
+      header.cycle = cycle;
+      service_takes[source].push_back(header);
+    end
+
     // Note where each header was taken
     if (kind == KIND_HEADER) begin
       headers++;

@@ -138,6 +138,24 @@ package tb_quad_pkg;
   header_take_t header_takes[BOARDS][$];
   longint unsigned headers_taken[BOARDS];
 
+  // Service blocks taken on the lanes and not yet delivered, per source
+  header_take_t service_takes[BOARDS][$];
+  longint unsigned service_misses = 0;
+
+  // Service frames of an instance that a register-file reset can leave in flight
+  // The bound is that of the mode in force in the first cycle of the reset:
+  // the instance lane, the input stage and the lane register in independent
+  // mode, and with bonding the two places of a raw instance lane, the input
+  // stage, the source FIFO and 5 + N between it and the lanes.
+  localparam int HELD_INDEPENDENT = 3;
+  localparam int HELD_BONDED_BASE = 2 + 2 + tgr_agg_pkg::SRC_DEPTH + 5;
+
+  function automatic int held_frames_bound(bit known, int lanes);
+    if (!known) return HELD_BONDED_BASE + LANES;
+    if (lanes == 0) return HELD_INDEPENDENT;
+    return HELD_BONDED_BASE + lanes;
+  endfunction
+
   // Frames delivered per source
   bit keep_frames = 0;
   frame_note_t frame_log[BOARDS][$];
@@ -151,12 +169,13 @@ package tb_quad_pkg;
     for (int k = 0; k < BOARDS; k++) begin
       models[k] = new();
 
-      // Frames of a chip instance can wait in tgr_agg, out of sight of the ports
-      models[k].lane_frames = k < INSTANCES ? LANE_FRAMES_UNKNOWN : LANE_FRAMES_RAW;
+      // The bench sets the bound of a chip instance from the mode in force
+      models[k].lane_frames = k < INSTANCES ? held_frames_bound(0, 0) : LANE_FRAMES_RAW;
       boards[k] = new(models[k]);
       boards[k].monitor_allowed = 0;
       drain_boards[k].delete();
       header_takes[k].delete();
+      service_takes[k].delete();
       headers_taken[k] = 0;
       frame_log[k].delete();
       events_delivered[k] = 0;
@@ -254,6 +273,36 @@ package tb_quad_pkg;
       end
     end
     header_takes[source] = kept;
+    return found;
+  endfunction
+
+  // Find the lane take of a service block, as for a header
+  function automatic longint unsigned service_cycle(int source, logic [63:0] payload);
+    longint unsigned found;
+    header_take_t kept[$];
+    int match;
+    match = -1;
+    foreach (service_takes[source][i]) begin
+      if (service_takes[source][i].payload == payload) begin
+        match = i;
+        break;
+      end
+    end
+    if (match < 0) begin
+      service_misses++;
+      if (service_misses <= 5) begin
+        info($sformatf("service block %016h of source %0d delivered without a lane take", payload,
+                       source));
+      end
+      return cycle;
+    end
+    found = service_takes[source][match].cycle;
+    foreach (service_takes[source][i]) begin
+      if (i != match && service_takes[source][i].cycle + HEADER_TAKE_AGE >= found) begin
+        kept.push_back(service_takes[source][i]);
+      end
+    end
+    service_takes[source] = kept;
     return found;
   endfunction
 
@@ -480,7 +529,8 @@ package tb_quad_pkg;
       check(blocks.size() == 1, $sformatf(
             "source %0d: service frame of %0d blocks", source, blocks.size()));
       service_delivered[source]++;
-      boards[source].on_service(payload[15:8], payload[31:16], payload[63:32]);
+      boards[source].on_service(payload[15:8], payload[31:16], payload[63:32],
+                                source < INSTANCES ? service_cycle(source, payload) : cycle);
       return;
     end
     if (kind != KIND_HEADER) begin

@@ -548,6 +548,8 @@
     check(striping_errors == 0, $sformatf("%0d rounds break the striping rule", striping_errors));
     check(header_misses == 0, $sformatf("%0d delivered headers never taken on a lane",
                                         header_misses));
+    check(service_misses == 0, $sformatf("%0d delivered service frames never taken on a lane",
+                                         service_misses));
     rx_report();
     $display("%s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "%s failed", test_name);
