@@ -148,6 +148,7 @@ module tb_quad;
 `include "tb_quad_tests.svh"
 `include "tb_quad_mixed.svh"
 `include "tb_quad_cut.svh"
+`include "tb_quad_svc.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -226,6 +227,7 @@ module tb_quad;
       "quad_cut_held": test_cut_held();
       "quad_cut_enter": test_cut_enter();
       "quad_cut_agg_reset": test_cut_agg_reset();
+      "quad_svc_reset": test_svc_reset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();

@@ -1,0 +1,260 @@
+// Service frames at a register-file reset
+
+  localparam int SVC_SETTLE_CYCLES = 60;
+  localparam int SVC_WRITE_LIMIT = 120;
+  localparam int SVC_STEP_LIMIT = 12;
+  localparam int SVC_QUEUE_FRAMES = 4;
+
+  // Outcome of one reset case
+  typedef struct {
+    string what;
+    int bound;
+    int held;
+    int survived;
+  } svc_case_t;
+
+  svc_case_t svc_cases[$];
+
+  // Readback addresses written to the instance under test, in order
+  logic [11:0] svc_written[$];
+  int svc_written_first;
+  int svc_delivered_at_reset;
+
+  // Whether the block offered on a lane is a service block, read with the lane history
+  function automatic bit lane_offers_service(int l);
+    logic [SCRAMBLER_BITS-1:0] history;
+    logic [63:0] payload;
+    if (!lane_valid[l]) return 0;
+    case (l)
+      0: history = g_lane[0].u_lane.history;
+      1: history = g_lane[1].u_lane.history;
+      2: history = g_lane[2].u_lane.history;
+      default: history = g_lane[3].u_lane.history;
+    endcase
+    payload = descramble(history, lane_block[l][65:2]);
+    return block_kind({payload, lane_block[l][1:0]}) == KIND_SERVICE;
+  endfunction
+
+  // Write readbacks to one instance until the queue refuses two in a row
+  // ID is left out, so that the READBACK of ID after the reset cannot be
+  // taken for a frame from before it.
+  // The second refusal comes after the lanes had time to take a block, so
+  // the queue is full and nothing moves behind the stalled lanes.
+  task automatic svc_fill(int k, output int accepted);
+    /* verilator no_inline_task */
+    bit error;
+    int refused;
+    logic [11:0] addr;
+    accepted = 0;
+    refused  = 0;
+    while (refused < 2 && accepted < SVC_WRITE_LIMIT) begin
+      addr = READABLE_REGS[1+svc_written.size()%($size(READABLE_REGS)-1)];
+      u_apb.write({3'(k), REG_READBACK}, 32'(addr), error);
+      if (error) begin
+        refused++;
+        if (refused < 2) repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+      end else begin
+        svc_written.push_back(addr);
+        accepted++;
+        refused = 0;
+      end
+    end
+    check(refused == 2, $sformatf("instance %0d took %0d READBACK writes without refusing one", k,
+                                  accepted));
+  endtask
+
+  // Let the given lanes take exactly one round, then hold them again
+  task automatic svc_release_one_cycle(int lanes);
+    /* verilator no_inline_task */
+    @(posedge clk);
+    for (int l = 0; l < lanes; l++) lane_hold(l, 0);
+    @(posedge clk);
+    for (int l = 0; l < lanes; l++) lane_hold(l, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+  endtask
+
+  // Pulse the register-file reset with a READBACK to the instance in the first cycle after it
+  task automatic svc_pulse(int k, int cycles_low);
+    /* verilator no_inline_task */
+    logic [31:0] unused;
+    bit error;
+    counter_slack = 8;
+    for (int j = 0; j < INSTANCES; j++) counter_slack += models[j].pending.size();
+    svc_delivered_at_reset = boards[k].readback_log.size();
+    lanes_may_run();
+    @(negedge clk);
+    presetn = 0;
+    repeat (cycles_low) @(negedge clk);
+    presetn = 1;
+    u_apb.transfer(1, {3'(k), REG_READBACK}, 32'(REG_ID), 4'hF, unused, error, 1);
+    check(!error, "READBACK in the first cycle after the register-file reset refused");
+    info($sformatf("register-file reset of %0d cycles, bound %0d frames from the mode in force",
+                   cycles_low, models[k].reset_bound));
+  endtask
+
+  // Compare the frames of the instance after the reset with those written
+  // The survivors are the oldest frames not delivered before the reset, in
+  // order, and the READBACK of the first cycle after the reset follows them.
+  task automatic svc_judge(int k, string what, int bound, int first, int accepted, bit exact);
+    /* verilator no_inline_task */
+    int start;
+    int survived;
+    int held;
+    int monitors;
+    int index;
+    logic [15:0] addr;
+    start = svc_delivered_at_reset;
+    survived = boards[k].readback_log.size() - start - 1;
+    monitors = models[k].reset_sent - survived;
+    held = accepted - SVC_QUEUE_FRAMES - (start - first);
+    check(survived >= 0 && boards[k].readback_log[$].addr == 16'(REG_ID), $sformatf(
+          "%s: the READBACK queued after the reset did not arrive last", what));
+    for (int i = 0; i < survived; i++) begin
+      index = svc_written_first + start - first + i;
+      addr = boards[k].readback_log[start+i].addr;
+      check(index < svc_written.size() && addr == 16'(svc_written[index]), $sformatf(
+            "%s: frame %0d after the reset reads 0x%03h, expected the frame of 0x%03h", what, i,
+            addr, index < svc_written.size() ? svc_written[index] : 12'h0));
+    end
+    if (exact) begin
+      check(survived == held, $sformatf(
+            "%s: %0d frames from before the reset arrived, %0d had left the queue", what, survived,
+            held));
+    end
+    check(survived + monitors <= bound, $sformatf(
+          "%s: %0d frames from before the reset arrived, the bound is %0d", what,
+          survived + monitors, bound));
+    check(survived + monitors > 0, $sformatf("%s: no frame was held at the reset", what));
+    info($sformatf(
+         "%s: %0d readback and %0d monitor frames from before the reset arrived, %0d left the queue, bound %0d%s",
+         what, survived, monitors, held, bound, pick(survived + monitors == bound, " (reached)", "")));
+    svc_cases.push_back('{what, bound, held, survived + monitors});
+  endtask
+
+  // Independent mode: hold the frames in the instance lane, the input stage and the lane register
+  task automatic svc_independent(int k, bit with_monitor, int cycles_low);
+    /* verilator no_inline_task */
+    int accepted;
+    int more;
+    int first;
+    int steps;
+    string what;
+    what = $sformatf("independent, instance %0d, %s, pulse of %0d cycles", k,
+                     pick(with_monitor, "monitor on", "monitor off"), cycles_low);
+    info(what);
+
+    // Let monitor frames queue on the running lane before the stall
+    if (with_monitor) begin
+      monitor(k, 1, 32);
+      repeat (2 * 32 * tgr_agg_pkg::BLOCK_CYCLES) @(negedge clk);
+    end
+    lane_hold(k, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+    first = boards[k].readback_log.size();
+    svc_written_first = svc_written.size();
+    svc_fill(k, accepted);
+
+    // Take single blocks until the lane register offers a frame of the instance
+    steps = 0;
+    while (!lane_offers_service(k) && steps < SVC_STEP_LIMIT) begin
+      lane_take_one(k);
+      lane_settle(k);
+      svc_fill(k, more);
+      accepted += more;
+      steps++;
+    end
+    check(lane_offers_service(k), $sformatf("%s: lane %0d offers no service block", what, k));
+    if (with_monitor) monitor(k, 0);
+    svc_fill(k, more);
+    accepted += more;
+    svc_pulse(k, cycles_low);
+    lane_hold(k, 0);
+    repeat (20 * SVC_SETTLE_CYCLES) @(negedge clk);
+    svc_judge(k, what, HELD_INDEPENDENT, first, accepted, !with_monitor);
+  endtask
+
+  // Bonded mode: fill the instance lane, the input stage, the source FIFO and the lanes
+  task automatic svc_bonded(int k, int lanes, bit with_monitor, bit with_step, int cycles_low);
+    /* verilator no_inline_task */
+    int accepted;
+    int more;
+    int first;
+    int bound;
+    string what;
+    what = $sformatf("bonded N = %0d, instance %0d, %s%s, pulse of %0d cycles", lanes, k,
+                     pick(with_monitor, "monitor on", "monitor off"),
+                     pick(with_step, ", Resize running", ""), cycles_low);
+    info(what);
+    change_mode(lanes);
+    for (int l = 0; l < lanes; l++) lane_hold(l, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Raw slots pass while the lanes are stalled, so monitor frames fill the FIFO
+    if (with_monitor) begin
+      monitor(k, 1, 32);
+      repeat (5 * 32 * tgr_agg_pkg::BLOCK_CYCLES) @(negedge clk);
+    end
+    first = boards[k].readback_log.size();
+    svc_written_first = svc_written.size();
+    svc_fill(k, accepted);
+    svc_release_one_cycle(lanes);
+    svc_fill(k, more);
+    accepted += more;
+    if (with_monitor) monitor(k, 0);
+    bound = held_frames_bound(1, lanes);
+    if (with_step) begin
+      set_mode(lanes == 4 ? 2 : 4);
+      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+      bound = held_frames_bound(0, 0);
+    end
+    svc_fill(k, more);
+    accepted += more;
+    svc_pulse(k, cycles_low);
+    check(models[k].reset_bound == bound, $sformatf(
+          "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound, bound));
+
+    // MODE reads 0 after the reset, so a Leave drains the source FIFOs
+    mode_lanes = 0;
+    mode_prbs  = 0;
+    drain_events();
+    wait_mode();
+    repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
+    svc_judge(k, what, bound, first, accepted, !with_monitor);
+  endtask
+
+  task automatic test_svc_reset();
+    /* verilator no_inline_task */
+    int k;
+    allow_capacity_skip = 1;
+    start_up(int'(urange(LAT_MIN, 80)), int'(urange(1, WIN_MAX)), 0);
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 0);
+    run_quiet(20);
+
+    // Independent mode
+    k = int'(urange(0, INSTANCES - 1));
+    svc_independent(k, 0, 1);
+    svc_independent((k + 1) % INSTANCES, 0, 5);
+    svc_independent((k + 2) % INSTANCES, 1, 1);
+    run_quiet(20);
+
+    // Bonded mode at every N, then with a step running
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 1, 0, 0, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, 0, 4);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, 0, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 1, 0, 3);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, 1, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, 1, 2);
+
+    // Events and counters after the resets
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 1);
+    u_fast_cmd.random_triggers = 1;
+    run_quiet(200);
+    drain_events();
+    foreach (svc_cases[i]) begin
+      info($sformatf("case %0d, %s: %0d of at most %0d frames survived, %0d had left the queue", i,
+                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].bound,
+                     svc_cases[i].held));
+    end
+    for (int j = 0; j < INSTANCES; j++) check_counters(j);
+    check_agg_counters(0);
+  endtask
