@@ -143,6 +143,18 @@ apb_reset_queue    Six register-file resets with four readback frames
                    READBACK writes are taken and a fifth answers
                    ``o_pslverr``. Events stay exact after every reset, and the
                    frames queued later arrive with the default values.
+svc_reset_raw      Five register-file resets with ``i_lane_raw`` high, no
+                   trigger and the lane stalled, after 6, 6, 1, 2 and 0
+                   READBACK writes, with pulses of 1 to 6 cycles and an APB
+                   read in the first cycle after each. The frames written
+                   first and second must arrive, unchanged and in order, and
+                   no other one.
+svc_reset_offset   24 register-file resets on a running lane in normal mode,
+                   each 0 to 23 cycles after four READBACK writes. The frame
+                   offered in cycle ``R + 1`` or ``R + 2`` must arrive and no
+                   other frame from before the reset, and every one of the
+                   three cases (offered in ``R + 1``, in ``R + 2``, in
+                   neither) must occur.
 overlap_stall      Two triggers one crossing apart share three crossings of a
                    WINDOW 4 while the lane is stalled. Both are served and
                    exact after release.
@@ -679,16 +691,19 @@ they can hold values from before it.
 A core reset loses the block the lane had taken, which can be a service
 frame, so the frame at the head of the queue at a core reset may be missing.
 A register-file reset empties the service queue, and only the frames that the
-lane had already taken are still sent. The lane takes frames in queue order
-and can hold one of them, which the ports do not show until it is offered. At
-a register-file reset the model therefore keeps the first queued frame as
-possibly missing, together with a head before it that a core reset may have
-lost, and drops every later frame, which must never arrive. Until monitoring
-is turned on again, at most one frame from before the reset may arrive after
-it, whether a readback or a monitor frame. Once a frame from before the reset
-has been passed over or a frame queued after it has arrived, no frame from
-before the reset may follow. apb_reset_queue checks in addition which frame
-the lane held.
+lane had already taken are still sent. In the first cycle ``R`` of the reset
+the model marks every queued frame as old. The lane receiver reports the
+block offered in cycles ``R + 1`` and ``R + 2``. In normal mode the service
+frame offered there, if any, must arrive unchanged, ahead of every frame
+queued after the reset, and no other old frame may arrive. In raw mode at
+most two old frames may arrive, and none when no block is offered in cycle
+``R + 1``. A frame taken on the lane in cycle ``R`` is not counted. The old
+frames that arrive, readback or monitor frames, must be the oldest of the
+queue in order, and once a frame queued after the reset has arrived no old
+frame may follow. The model does not know where the monitor frames stood
+among the readback frames, so the order between the two kinds is not
+checked. A core reset marks the frames the lane can hold (one, or two in raw
+mode) as possibly lost.
 
 Every other readback frame must arrive in order. When an arriving frame
 equals both a possibly missing frame and the next frame due, the two cannot
@@ -809,7 +824,9 @@ READBACK refused with four frames queued               counters_clear
 Readback frame of every readable register              counters_clear
 Readback frame dropped at a register-file reset        apb_reset_queue,
                                                        apb_reset
-Held frame sent after a register-file reset            apb_reset_queue
+Held frame sent after a register-file reset            apb_reset_queue,
+                                                       svc_reset_offset
+Two frames held on a raw lane at a reset               svc_reset_raw
 Monitor frames cycling through the counters            monitor
 CAL on the strobe where the calibration trigger fires  cal_trigger
 ECR on the strobe where the calibration trigger fires  cal_trigger
@@ -1321,8 +1338,9 @@ would need.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
      - apb_reset_queue, apb_reset, and the model in every test
-     - In every test the model lets at most the first queued frame arrive
-       after a register-file reset (see Loose checks of the mixed test). In
+     - In every test the model requires the frame offered in cycle
+       ``R + 1`` or ``R + 2`` in normal mode, and allows at most two in raw
+       mode (see Loose checks of the mixed test). In
        apb_reset_queue each reset finds four readback frames queued. With
        the first frame offered on a stalled lane, that block must be the
        next one taken, unchanged, whether the lane is released during the
@@ -1330,12 +1348,12 @@ would need.
        be sent. No other queued frame may ever arrive, and after a reset the
        queue must take four new frames and refuse a fifth.
      - The ports show which frame the lane has taken only while it is
-       offered. The specification does not bound how many frames the lane
-       can hold, and the model and apb_reset_queue take it to be one in
-       normal mode, also where no event word waits and the block choice
-       would pick the next frame at once. mixed draws one register-file
-       reset a seed, and in seeds 1 to 20 of ``make regress SEEDS=20`` only
-       one of them found a frame queued.
+       offered, and in raw mode the second held frame not at all, so
+       svc_reset_raw aims at the case that the specification names for two
+       held frames. svc_reset_offset sweeps the cycle of the reset against a
+       burst of frames. mixed draws one register-file reset a seed, and in
+       seeds 1 to 20 of ``make regress SEEDS=20`` only one of them found a
+       frame queued.
    * - No port accepts a transfer while the logic behind it is in reset
      - Every test, meet_readback_reset
      - Assertions require ``o_cg_ready`` and ``o_lane_valid`` low during core
@@ -1430,9 +1448,10 @@ is none, and bucket_random checks that the bucket performs no follow, early
 or late, of an uncorrectable word.
 
 The tests of Requests that meet rely on a few readings of the ports and the
-model. The model marks the head of the service queue as possibly lost in every
-cycle of a core reset, so the first frame written into an empty queue during
-the reset could go missing unnoticed. A frame written during a reset cannot
+model. The model marks the head of the service queue (the first two frames
+while the lane is in raw mode) as possibly lost in every cycle of a core
+reset, so the first frame written into an empty queue during the reset could
+go missing unnoticed. A frame written during a reset cannot
 have been taken by the lane, so meet_readback_reset clears that mark for its
 own frames and requires every one of them. monitor_queue_full counts PRBS
 blocks among the blocks taken that pace the monitor frames, and it turns
@@ -1509,6 +1528,19 @@ quad_stall                     lanes stalled for long stretches
 quad_regs                      register-file reset, the APB decode of every select
                                value and an access in the first cycle after each
                                reset
+quad_svc_reset                 nine register-file resets with the lanes of one
+                               instance stalled and its service queue full: three in
+                               independent mode (one with monitor frames), one at
+                               each N, one at N = 2 with monitor frames and two
+                               during a Resize, with pulses of 1 to 5 cycles and a
+                               READBACK of ID in the first cycle after each. The
+                               frames from before the reset arrive in order and
+                               ahead of that READBACK, none of the four left in the
+                               queue does, no more arrive than the bound of the mode
+                               in force, and without monitor frames every readback
+                               frame that had left the queue arrives. The test
+                               prints each count against its bound and fails when a
+                               case held no frame
 quad_mixed                     all of the above drawn at random, for
                                ``make regress-quad``
 agg_stage_reset_independent    instance core reset in independent mode while the
@@ -1549,9 +1581,13 @@ may be lost, and after a reset of ``tgr_agg`` or the register files the
 frame, abort and marker counters are only checked for range.
 
 Frames that a chip instance has sent can wait in ``tgr_agg``, where the ports
-do not show them. At a register-file reset the model therefore keeps every
-queued frame of a chip instance as possibly missing, but the frames from
-before the reset that arrive must be the first ones of its queue, in order.
-For a standalone instance, whose lane can run in raw mode, the model keeps
-two frames instead of one, because a raw lane can hold a second block in its
-pick stage while the first waits to be taken.
+do not show them, so for a chip instance the model checks the bound of the
+mode in force in cycle ``R``: 3 in independent mode, 41 + N bonded at N
+lanes and 45 while a step or the recovery runs. The bench knows the mode in
+force from a STATUS read of ``tgr_agg`` that shows no step running and the
+mode that MODE holds, until the next MODE write, core reset of ``tgr_agg``
+or register-file reset while bonded, and takes 45 otherwise. A frame counts
+against the bound only when its service block was taken on a chip lane after
+cycle ``R``, and the frames from before the reset that arrive must be the
+first ones of its queue, in order. A standalone instance is checked against
+the bound of raw mode, two frames.
