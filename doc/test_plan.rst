@@ -1337,7 +1337,8 @@ would need.
      - None.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
-     - apb_reset_queue, apb_reset, and the model in every test
+     - apb_reset_queue, svc_reset_offset, svc_reset_raw, quad_svc_reset,
+       apb_reset, and the model in every test
      - In every test the model requires the frame offered in cycle
        ``R + 1`` or ``R + 2`` in normal mode, and allows at most two in raw
        mode (see Loose checks of the mixed test). In
