@@ -113,6 +113,7 @@ module tb_top;
       .i_rst_n     (rst_n),
       .i_lane_valid(lane_valid),
       .i_lane_block(lane_block),
+      .i_lane_raw  (lane_raw),
       .o_lane_ready(lane_ready)
   );
 
@@ -157,6 +158,15 @@ module tb_top;
 
   // Count cycles between falling edges so every sampling process sees one value
   always @(negedge clk) cycle++;
+
+  // Give the model the lane mode that decides which frames survive a register-file reset
+  always @(negedge clk) begin
+    if (scoreboard_h != null) begin
+      scoreboard_h.model.lane_raw = lane_raw;
+      scoreboard_h.model.lane_frames = lane_raw ? LANE_FRAMES_RAW : LANE_FRAMES_PACED;
+      scoreboard_h.model.lane_watched = 1;
+    end
+  end
 
   // Watchdog on event progress while the lane is free
   int idle_cycles = 0;
@@ -600,10 +610,11 @@ module tb_top;
          free_list_errors
          ));
     info($sformatf(
-         "cover: frames dropped at a register-file reset %0d, frames kept at a register-file reset %0d, old frames after a register-file reset %0d",
+         "cover: frames dropped at a register-file reset %0d, frames kept at a register-file reset %0d, old frames after a register-file reset %0d, two raw frames after a register-file reset %0d",
          model_h.points.frames_cut_at_reset,
          model_h.points.frames_kept_at_reset,
-         model_h.points.frames_after_reset
+         model_h.points.frames_after_reset,
+         model_h.points.raw_pairs_after_reset
          ));
     info($sformatf(
          "cover: groups out of entries %0d, repairs on BCR %0d, PRBS exits %0d, first blocks after reset %0d",
@@ -2721,6 +2732,8 @@ module tb_top;
       "core_reset_random": test_core_reset_random();
       "core_reset_sweep": test_core_reset_sweep();
       "apb_reset_queue": test_apb_reset_queue();
+      "svc_reset_raw": test_svc_reset_raw();
+      "svc_reset_offset": test_svc_reset_offset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
