@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
-# Gate-level top-level test of tgr_top
+# Gate-level test of a synthesized block
 set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-work=$repo/build/gl
-netlist=$repo/build/syn/tgr_top/results/1_2_yosys.v
+top=${GL_TOP:-tgr_top}
+bench=${GL_BENCH:-tb_top}
+bench_list=${GL_LIST:-dv/tb/tb_top.f}
+work=$repo/build/${GL_WORK:-gl}
+netlist=${GL_NETLIST:-$repo/build/syn/$top/results/1_2_yosys.v}
 test=${TEST:-smoke}
 seeds=${SEED:-1}
 jobs=${JOBS:-3}
@@ -31,14 +34,15 @@ yosys -q -l "$work/cells.log" \
   -p "read_liberty -ignore_miss_func ${cell_libs[*]}; write_verilog -noattr $work/cells.v"
 
 # Rename the netlist top so the wrapper can take its name
-sed 's/^module tgr_top(/module tgr_top_netlist(/' "$netlist" > "$work/tgr_top_netlist.v"
-[ "$(grep -c '^module tgr_top_netlist(' "$work/tgr_top_netlist.v")" -eq 1 ] ||
-  { echo "gl-test: tgr_top not found in $netlist"; exit 1; }
+sed "s/^module $top(/module ${top}_netlist(/" "$netlist" > "$work/${top}_netlist.v"
+[ "$(grep -c "^module ${top}_netlist(" "$work/${top}_netlist.v")" -eq 1 ] ||
+  { echo "gl-test: $top not found in $netlist"; exit 1; }
 
-# Point the fault paths at placeholders
+# Point the fault paths of tb_top at placeholders
 # The netlist keeps no link RAM array, named copy or counter register, so the
 # tests that write into the design fail on their placeholder check. The steering
-# check and the free-count cover are left out of the netlist build.
+# check and the free-count cover are left out of the netlist build. The tgr_quad
+# bench reads no fault path.
 cat > "$work/include/tb_paths.svh" <<'PATHS'
 `ifndef TB_PATHS_SVH
 `define TB_PATHS_SVH
@@ -53,17 +57,27 @@ cat > "$work/include/tb_paths.svh" <<'PATHS'
 PATHS
 
 # Collect sources
-# The testbench list is taken from dv/tb/tb_top.f with the RTL replaced.
+# The nested lists of the testbench are followed, and the RTL sources in
+# GL_RTL give way to the wrapper and the netlist. By default these are the
+# sources of tgr_top other than its packages.
+rtl=${GL_RTL:-$(grep -v '_pkg\.sv$' rtl/tgr_top.f)}
+list() {
+  while read -r word rest; do
+    case "$word" in
+      -f) list < "$rest" ;;
+      *) grep -qxF -e "$word" <<< "$rtl" || echo "$word" ;;
+    esac
+  done
+}
 {
   echo "-I$work/include"
-  grep '_pkg\.sv$' rtl/tgr_top.f
-  echo dv/gl/tgr_top.sv
-  echo "$work/tgr_top_netlist.v"
+  list < "$bench_list"
+  echo "dv/gl/$top.sv"
+  echo "$work/${top}_netlist.v"
   echo "$work/cells.v"
   echo syn/models/fakeram_256x64.v
   echo syn/models/fakeregfile_128x64.v
-  grep -v -e '^-f ' dv/tb/tb_top.f
-} > "$work/tb_top_gl.f"
+} > "$work/${bench}_gl.f"
 
 # Build
 echo "gl-test: building the testbench around the netlist, log in $work/build.log"
@@ -71,8 +85,8 @@ start=$SECONDS
 verilator --binary --timing --assert -Wno-fatal \
   --x-initial unique --x-assign unique \
   -O2 -j "$jobs" --build-jobs "$jobs" -CFLAGS -O1 \
-  --top-module tb_top -f "$work/tb_top_gl.f" \
-  -Mdir "$work/obj" -o tb_top > "$work/build.log" 2>&1 ||
+  --top-module "$bench" -f "$work/${bench}_gl.f" \
+  -Mdir "$work/obj" -o "$bench" > "$work/build.log" 2>&1 ||
   { tail -20 "$work/build.log"; echo "gl-test: build failed"; exit 1; }
 echo "gl-test: built in $((SECONDS - start)) s"
 
@@ -83,7 +97,7 @@ for seed in $seeds; do
   start=$SECONDS
   status=0
   log=$work/${test}_seed$seed.log
-  "$work/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
+  "$work/obj/$bench" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
     2>&1 | tee "$log" || status=$?
   echo "gl-test: ran in $((SECONDS - start)) s"
   if [ "$status" -eq 0 ] && grep -qE "^$test: [0-9]+ passed, 0 failed$" "$log"; then
