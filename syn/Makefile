@@ -39,7 +39,7 @@ SYNTH_TOP ?= tgr_top
 TOP_DIR := $(BUILD)/$(SYNTH_TOP)
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth unit-ports unit-timing \
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test gl-quad-test pnr pnr-sta unit-synth unit-ports unit-timing \
         boundary floorplan clean
 
 # Refuse to run without the flow and its tools
@@ -126,6 +126,13 @@ gl: check-flow
 # Run the smoke test of the top-level testbench on the netlist
 gl-test:
 	bash gl_test.sh
+
+# Run a test of the tgr_quad bench on the netlist of tgr_agg
+# The four tgr_top instances stay RTL. The netlist comes from
+# make unit-synth UNITS=tgr_agg.
+gl-quad-test:
+	TEST=$${TEST:-quad_mode_changes} SEED=$${SEED:-116} GL_TOP=tgr_agg GL_RTL=rtl/tgr_agg.sv \
+	  GL_BENCH=tb_quad GL_LIST=dv/quad/tb_quad.f GL_WORK=gl_quad bash gl_test.sh
 
 # Write the worst setup slack of every port at the slow corner
 # Outputs are timed from registers and macros, inputs to them, and every
