@@ -39,7 +39,7 @@ SYNTH_TOP ?= tgr_top
 TOP_DIR := $(BUILD)/$(SYNTH_TOP)
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test gl-quad-test pnr pnr-sta unit-synth unit-ports unit-timing \
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test gl-quad gl-agg gl-quad-test pnr pnr-sta unit-synth unit-ports unit-timing \
         boundary floorplan clean
 
 # Refuse to run without the flow and its tools
@@ -122,6 +122,15 @@ tmr:
 # Simulate the synthesized netlist from unknown state
 gl: check-flow
 	bash gl_check.sh
+
+# Simulate the whole netlist of tgr_quad, from make synth SYNTH_TOP=tgr_quad,
+# from unknown state
+gl-quad: check-flow
+	GL_TOP=tgr_quad GL_HARNESS=tb_gl_quad GL_WORK=gl_quad bash gl_check.sh
+
+# Simulate the netlist of tgr_agg from unknown state with its instance side idle
+gl-agg: check-flow
+	GL_TOP=tgr_agg GL_HARNESS=tb_gl_agg GL_WORK=gl_agg bash gl_check.sh
 
 # Run the smoke test of the top-level testbench on the netlist
 gl-test:
