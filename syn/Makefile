@@ -138,10 +138,13 @@ gl-test:
 
 # Run a test of the tgr_quad bench on the netlist of tgr_agg
 # The four tgr_top instances stay RTL. The netlist comes from
-# make unit-synth UNITS=tgr_agg.
+# make unit-synth UNITS=tgr_agg. GL_QUAD_TOP = tgr_quad builds the bench
+# around the whole netlist instead, which the lane probes cannot reach.
+GL_QUAD_TOP ?= tgr_agg
+
 gl-quad-test:
-	TEST=$${TEST:-quad_mode_changes} SEED=$${SEED:-116} GL_TOP=tgr_agg GL_RTL=rtl/tgr_agg.sv \
-	  GL_BENCH=tb_quad GL_LIST=dv/quad/tb_quad.f GL_WORK=gl_quad bash gl_test.sh
+	TEST=$${TEST:-quad_mode_changes} SEED=$${SEED:-116} GL_TOP=$(GL_QUAD_TOP) GL_RTL=rtl/$(GL_QUAD_TOP).sv \
+	  GL_BENCH=tb_quad GL_LIST=dv/quad/tb_quad.f GL_WORK=gl_$(GL_QUAD_TOP) bash gl_test.sh
 
 # Write the worst setup slack of every port at the slow corner
 # Outputs are timed from registers and macros, inputs to them, and every
