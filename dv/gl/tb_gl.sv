@@ -9,7 +9,7 @@ module tb_gl;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic unknown_now;
-  int unknown = 0;
+  int   unknown = 0;
 
   always #1 clk = ~clk;
 
@@ -40,7 +40,8 @@ module tb_gl;
       end
     end
 
-    if (unknown == 0) $display("gl: 1 passed, 0 failed (control outputs known for %0d cycles)", RUN_CYCLES);
+    if (unknown == 0)
+      $display("gl: 1 passed, 0 failed (control outputs known for %0d cycles)", RUN_CYCLES);
     else $display("gl: 0 passed, 1 failed (%0d cycles with an unknown control output)", unknown);
     $finish;
   end

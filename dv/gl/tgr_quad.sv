@@ -30,7 +30,7 @@ module tgr_quad
     output logic [           31:0] o_prdata,
     output logic                   o_pslverr,
     output logic [  NUM_LANES-1:0] o_lane_valid,
-    output logic [    BLOCK_W-1:0] o_lane_block[NUM_LANES],
+    output logic [    BLOCK_W-1:0] o_lane_block[  NUM_LANES],
     input  logic [  NUM_LANES-1:0] i_lane_ready
 );
 
