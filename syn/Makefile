@@ -139,7 +139,8 @@ gl-test:
 # Run a test of the tgr_quad bench on the netlist of tgr_agg
 # The four tgr_top instances stay RTL. The netlist comes from
 # make unit-synth UNITS=tgr_agg. GL_QUAD_TOP = tgr_quad builds the bench
-# around the whole netlist instead, which the lane probes cannot reach.
+# around the whole netlist instead. That netlist is flat, so the lane probes
+# that feed the bench's receiver find no tgr_top to be bound into.
 GL_QUAD_TOP ?= tgr_agg
 
 gl-quad-test:

@@ -10,7 +10,7 @@ netlist=${GL_NETLIST:-$repo/build/syn/$top/results/1_2_yosys.v}
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 
 # Check inputs
-[ -f "$netlist" ] || { echo "gl: $netlist is missing, run make synth first"; exit 1; }
+[ -f "$netlist" ] || { echo "gl: $netlist is missing, synthesize $top first"; exit 1; }
 grep -q "^module $top(" "$netlist" || { echo "gl: $top not found in $netlist"; exit 1; }
 command -v iverilog >/dev/null || { echo "gl: iverilog is not on PATH"; exit 1; }
 mkdir -p "$work"

@@ -14,7 +14,7 @@ jobs=${JOBS:-3}
 libs=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
 
 # Check inputs
-[ -f "$netlist" ] || { echo "gl-test: $netlist is missing, run make synth first"; exit 1; }
+[ -f "$netlist" ] || { echo "gl-test: $netlist is missing, synthesize $top first"; exit 1; }
 for tool in yosys verilator; do
   command -v $tool >/dev/null || { echo "gl-test: $tool is not on PATH"; exit 1; }
 done
