@@ -39,8 +39,8 @@ SYNTH_TOP ?= tgr_top
 TOP_DIR := $(BUILD)/$(SYNTH_TOP)
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test gl-quad gl-agg gl-quad-test pnr pnr-sta unit-synth unit-ports unit-timing \
-        boundary floorplan clean
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test gl-quad gl-agg gl-quad-test \
+        pnr pnr-sta unit-synth unit-ports unit-timing boundary floorplan clean
 
 # Refuse to run without the flow and its tools
 check-flow:
