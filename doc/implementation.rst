@@ -19,30 +19,36 @@ passes ``make synth`` and ``make pnr`` to ``syn/Makefile``. Outputs go to
 ``build/syn/<design>`` (``results``, ``reports``, ``logs`` and
 ``objects``), so you can delete that folder at any time. Flow runs use four threads unless you set ``NUM_CORES``.
 
-==========================  ==================================================
-Target                      What it does
-==========================  ==================================================
-``make synth``              synthesizes the full-size ``tgr_top``, or
-                            ``tgr_quad`` with ``SYNTH_TOP=tgr_quad``, times
-                            the netlist at the slow corner and checks the
-                            voted registers
-``make -C syn gl``          simulates the synthesized netlist from unknown
-                            state
-``make -C syn gl-test``     runs the top-level smoke test on the synthesized
-                            netlist
-``make pnr``                takes every unit through the flow to a routed
-                            block, or the units in ``PNR_UNITS``
-``make -C syn pnr-sta``     times the routed units at each corner and
-                            writes their port reports
-``make -C syn unit-synth``  synthesizes every unit alone and lists its cells
-                            and macros
-``make -C syn unit-ports``  synthesizes the units in ``PORT_UNITS`` alone and
-                            writes their port reports before placement
-``make -C syn boundary``    checks the connections between units against
-                            the port reports
-``make -C syn floorplan``   runs floorplan only, on ``tgr_lane`` unless you
-                            set ``FLOOR_UNIT``
-==========================  ==================================================
+============================  ==================================================
+Target                        What it does
+============================  ==================================================
+``make synth``                synthesizes the full-size ``tgr_top``, or
+                              ``tgr_quad`` with ``SYNTH_TOP=tgr_quad``, times
+                              the netlist at the slow corner and checks the
+                              voted registers
+``make -C syn gl``            simulates the synthesized netlist from unknown
+                              state
+``make -C syn gl-test``       runs the top-level smoke test on the synthesized
+                              netlist
+``make -C syn gl-quad``       simulates the whole netlist of ``tgr_quad`` from
+                              unknown state
+``make -C syn gl-agg``        simulates the netlist of ``tgr_agg`` from unknown
+                              state
+``make -C syn gl-quad-test``  runs a test of the ``tgr_quad`` testbench on the
+                              netlist of ``tgr_agg``
+``make pnr``                  takes every unit through the flow to a routed
+                              block, or the units in ``PNR_UNITS``
+``make -C syn pnr-sta``       times the routed units at each corner and
+                              writes their port reports
+``make -C syn unit-synth``    synthesizes every unit alone and lists its cells
+                              and macros
+``make -C syn unit-ports``    synthesizes the units in ``PORT_UNITS`` alone and
+                              writes their port reports before placement
+``make -C syn boundary``      checks the connections between units against
+                              the port reports
+``make -C syn floorplan``     runs floorplan only, on ``tgr_lane`` unless you
+                              set ``FLOOR_UNIT``
+============================  ==================================================
 
 ``make synth`` writes the flow's own cell statistics to
 ``reports/synth_stat.txt``. It then loads the netlist into OpenROAD at both
@@ -1136,9 +1142,8 @@ instance 1 to its ``o_cg_ready``, through the buffers of the reset net and
 the ready gate of a column-group port. Like those
 of ``tgr_top``, these figures have no wire load and no clock tree, and the
 chains of ``tgr_quad`` are timed in one netlist without the wire and gate
-allowances of ``make -C syn boundary``. ``make -C syn gl`` and ``gl-test``
-were not run on this netlist, because both read the netlist of ``tgr_top``
-only.
+allowances of ``make -C syn boundary``. The gate-level runs of this netlist
+are described under Gate-level runs of ``tgr_quad``.
 
 Units
 ~~~~~
@@ -1331,7 +1336,8 @@ Gate-level check
 
 ``make -C syn gl`` runs ``syn/gl_check.sh``. It compiles the synthesized
 netlist in Icarus with the platform's RVT cell models, ``empty.v`` and the
-macro models from ``syn/models``. Every input is held at a known value and
+macro models from ``syn/models``, under the testbench ``dv/gl/tb_gl.sv`` and
+the harness ``dv/gl/tb_gl_top.sv``. Every input is held at a known value and
 no flop is initialized, so the netlist starts from X. Both resets are held
 for 16 cycles, and after release ``o_cg_ready``, ``o_lane_valid``,
 ``o_pready`` and ``o_pslverr`` must be known on each of the next 200 cycles.
@@ -1355,18 +1361,112 @@ row starts from the random value that ``+verilator+rand+reset+2`` gives it.
 You can choose another test with ``TEST`` and the seeds with ``SEED``
 as a list (``SEED="1 2 3"``). The testbench is built once and run on every
 seed.
-The build takes about 25 minutes with three jobs, most of it in Verilator,
+The build takes 17 to 25 minutes with three jobs, most of it in Verilator,
 and the smoke test itself runs in under two seconds.
 
 The smoke test passed on the netlist of the RTL as committed with this
 document, with ``SEED="1 2 3"`` (3,756, 3,763 and 3,735 checks). The build
-took 1,388 s with three jobs while other builds shared the machine. The
+took 1,003 s with three jobs, and 1,388 s in an earlier run while other
+builds shared the machine. The
 single_error, link_error, link_error_data, group_empty, flist_error,
 flist_phantom, scrub and mixed tests cannot run on the netlist, because they
 write into the link RAM array or into copy 0 of LATENCY, and neither exists as
 a variable in the netlist. The script points ``TGR_LINK_WORD`` and
 ``TGR_LATENCY_COPY0`` at placeholders, and these tests fail on their
 placeholder check.
+
+Gate-level runs of ``tgr_quad``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/gl_check.sh`` and ``syn/gl_test.sh`` take the netlist, its top, the
+harness or wrapper, the testbench and its file list as parameters, and the
+targets below set them.
+Every target stops with a message when its netlist or a tool is missing or
+when the result line of the run is not found.
+
+============================  ============================  =============================
+Target                        Netlist                       Run
+============================  ============================  =============================
+``make -C syn gl-quad``       whole ``tgr_quad``, from      reset check, harness
+                              ``make synth                  ``dv/gl/tb_gl_quad.sv``
+                              SYNTH_TOP=tgr_quad``
+``make -C syn gl-agg``        ``tgr_agg`` alone, from       reset check, harness
+                              ``make -C syn unit-synth      ``dv/gl/tb_gl_agg.sv``
+                              UNITS=tgr_agg``
+``make -C syn gl-quad-test``  ``tgr_agg``, with the four    ``tb_quad`` test, wrapper
+                              ``tgr_top`` instances as RTL  ``dv/gl/tgr_agg.sv``
+============================  ============================  =============================
+
+The reset check of ``tgr_quad`` holds all five resets for 16 cycles and every
+other input at a known, idle value with every lane ready. After release,
+``o_cg_ready``, ``o_pready``, ``o_pslverr`` and ``o_lane_valid`` must be
+known on each of the next 200 cycles. The lane blocks and the read data need
+not be known. ``gl-agg`` runs the same check on ``tgr_agg`` alone. Its
+instance side is held idle (no valid block, no raw lane) and its instance
+resets follow the core reset, and ``o_raw_req`` is checked as well.
+
+``gl-quad-test`` builds ``tb_quad`` with the netlist of ``tgr_agg`` in place
+of ``rtl/tgr_agg.sv``, in the same way as ``gl-test``. The wrapper packs the
+source blocks into the flat ``i_src_block`` port and unpacks ``o_lane_block``,
+with element 0 in the top bits. The test is ``quad_mode_changes`` with seed
+116 unless you set ``TEST`` and ``SEED``. Every check of the testbench
+applies, because the lane probes of ``dv/quad/tb_quad_probe.sv`` are bound
+into the RTL instances and the testbench reaches nothing inside ``tgr_agg``.
+The concurrent assertions inside ``tgr_agg`` and its units are not part of
+the netlist, so they are not checked. The unknown-output assertion of the
+wrapper never fires in the two-state simulation, so unknown values are left
+to the reset check.
+
+With ``GL_QUAD_TOP=tgr_quad``, ``gl-quad-test`` builds the testbench around
+the whole netlist with the wrapper ``dv/gl/tgr_quad.sv``. The netlist is
+flat, so no ``tgr_top`` is left for the lane probes to be bound into. The
+receiver of the bonded lanes and the comparison with the standalone
+instances both read these probes, and the testbench checks that every chip
+instance has one, so the test cannot pass on this netlist as it is.
+
+The figures below were measured on the RTL as committed with this document,
+with ``NUM_CORES=2`` and three Verilator jobs, on a machine shared with
+other builds. Times come from the scripts and memory is the peak resident
+size under ``/usr/bin/time -v``.
+
+==========================================  ==============================  ==============================
+Figure                                      Value                           Measured by
+==========================================  ==============================  ==============================
+Cells of ``tgr_quad``                       768,991 and 512 macros          ``make synth
+                                                                            SYNTH_TOP=tgr_quad``
+Synthesis of ``tgr_quad``                   29 min 57 s, 3.7 GB             ``make synth
+                                                                            SYNTH_TOP=tgr_quad``
+Cells of ``tgr_agg``                        65,620 and no macro             ``make -C syn unit-synth
+                                                                            UNITS=tgr_agg``
+Synthesis of ``tgr_agg``                    1 min 47 s, 0.5 GB              ``make -C syn unit-synth
+                                                                            UNITS=tgr_agg``
+Reset check, whole ``tgr_quad``             passed, 200 cycles known,       ``make -C syn gl-quad``
+                                            119 s to compile, 90 s to run,
+                                            7.7 GB
+Reset check, ``tgr_agg`` alone              passed, 200 cycles known,       ``make -C syn gl-agg``
+                                            5 s to compile, 8 s to run,
+                                            0.6 GB
+Build of ``tb_quad`` on ``tgr_agg``         247 to 286 s, 1.6 GB            ``make -C syn gl-quad-test``
+``quad_mode_changes``, seed 116             passed, 232,762 checks, 11 s    ``make -C syn gl-quad-test``
+``quad_mode_changes``, seeds 1, 2 and 3     passed, 255,491, 240,020 and    ``make -C syn gl-quad-test
+                                            251,295 checks, 11 to 14 s      SEED="1 2 3"``
+``quad_bonded_n4``, seed 104                passed, 303,294 checks, 12 s    ``make -C syn gl-quad-test
+                                                                            TEST=quad_bonded_n4
+                                                                            SEED=104``
+==========================================  ==============================  ==============================
+
+To show that the test reads the netlist, one flop of lane 2 in a copy of the
+netlist was given the data input of its neighbour (bit 34 of the lane
+register took the input of bit 33), and ``gl_test.sh`` was run with the
+settings of ``gl-quad-test`` and ``GL_NETLIST`` set to the copy. ``quad_mode_changes`` with seed 116 then failed 11,891
+checks, the first at cycle 47 in the receiver of lane 2. This run is not a
+make target.
+
+The build of ``tb_quad`` around the whole netlist was tried with
+``make -C syn gl-quad-test GL_QUAD_TOP=tgr_quad`` and stopped after 24 min,
+with Verilator still converting the netlist at 7.8 GB resident and no C++
+compiled yet. No test has been run on the whole netlist. Inside ``tgr_quad``, the
+instances have run as a netlist only in the reset check of ``gl-quad``.
 
 Not run
 ~~~~~~~
