@@ -1464,8 +1464,8 @@ make target.
 
 The build of ``tb_quad`` around the whole netlist was tried with
 ``make -C syn gl-quad-test GL_QUAD_TOP=tgr_quad`` and stopped after 24 min,
-with Verilator still converting the netlist at 7.8 GB resident and no C++
-compiled yet. No test has been run on the whole netlist. Inside ``tgr_quad``, the
+with Verilator still converting the netlist and no C++ compiled yet. Its
+resident size, sampled with ``ps``, had stayed near 7.8 GB. No test has been run on the whole netlist. Inside ``tgr_quad``, the
 instances have run as a netlist only in the reset check of ``gl-quad``.
 
 Not run
