@@ -39,8 +39,8 @@ SYNTH_TOP ?= tgr_top
 TOP_DIR := $(BUILD)/$(SYNTH_TOP)
 NETLIST := $(TOP_DIR)/results/1_2_yosys.v
 
-.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test pnr pnr-sta unit-synth unit-ports unit-timing \
-        boundary floorplan clean
+.PHONY: check-flow synth synth-run synth-timing tmr gl gl-test gl-quad gl-agg gl-quad-test \
+        pnr pnr-sta unit-synth unit-ports unit-timing boundary floorplan clean
 
 # Refuse to run without the flow and its tools
 check-flow:
@@ -123,9 +123,29 @@ tmr:
 gl: check-flow
 	bash gl_check.sh
 
+# Simulate the whole netlist of tgr_quad, from make synth SYNTH_TOP=tgr_quad,
+# from unknown state
+gl-quad: check-flow
+	GL_TOP=tgr_quad GL_HARNESS=tb_gl_quad GL_WORK=gl_quad bash gl_check.sh
+
+# Simulate the netlist of tgr_agg from unknown state with its instance side idle
+gl-agg: check-flow
+	GL_TOP=tgr_agg GL_HARNESS=tb_gl_agg GL_WORK=gl_agg bash gl_check.sh
+
 # Run the smoke test of the top-level testbench on the netlist
 gl-test:
 	bash gl_test.sh
+
+# Run a test of the tgr_quad bench on the netlist of tgr_agg
+# The four tgr_top instances stay RTL. The netlist comes from
+# make unit-synth UNITS=tgr_agg. GL_QUAD_TOP = tgr_quad builds the bench
+# around the whole netlist instead. That netlist is flat, so the lane probes
+# that feed the bench's receiver find no tgr_top to be bound into.
+GL_QUAD_TOP ?= tgr_agg
+
+gl-quad-test:
+	TEST=$${TEST:-quad_mode_changes} SEED=$${SEED:-116} GL_TOP=$(GL_QUAD_TOP) GL_RTL=rtl/$(GL_QUAD_TOP).sv \
+	  GL_BENCH=tb_quad GL_LIST=dv/quad/tb_quad.f GL_WORK=gl_$(GL_QUAD_TOP) bash gl_test.sh
 
 # Write the worst setup slack of every port at the slow corner
 # Outputs are timed from registers and macros, inputs to them, and every
