@@ -74,10 +74,12 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 `N passed, N failed`. `make regress SEEDS=N` runs the `mixed` random test,
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
-`make formal` and `make coverage`. In a fresh clone with an empty `HOME` it
-passed in 1,614 s on eight cores with `TGR_BUILD_JOBS=4`, with `make test`
-at 145 passed, 0 failed and 2 known, `make mutants` at 38 of 38 (37 killed,
-1 proved equivalent) and `make formal` at 20 of 20.
+`make formal` and `make coverage`. On release 1.1, `make test` gave 149
+passed, 0 failed and 2 known. The last `.ci/run` in a fresh clone with an
+empty `HOME` was made before the four tests of the register-file reset and
+the input stage were added: it passed in 1,614 s on eight cores with
+`TGR_BUILD_JOBS=4`, with `make mutants` at 38 of 38 (37 killed, 1 proved
+equivalent) and `make formal` at 20 of 20.
 
 `make test` and `make regress` compile the C++ of each testbench on every
 core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. They build in
@@ -109,37 +111,42 @@ bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
 
 ## Release status
 
-This tree holds release 1.0 of the instance `tgr_top` with one fix.
-Release 1.0 carried a counting fault: a record judged late and taken in the
-last cycle before a core reset (`i_rst_n`) was dropped without a count in
-LATE_HITS and LOST_HITS, although the specification counts every late record
-and keeps the counters through a core reset. `tgr_ingress` now registers
-its late count without a reset, so the count of that record still reaches
-the register file, and `core_reset_sweep` and `core_reset_random` check it.
-The fix goes into release 1.1 of the instance. With the fix, the first
-layout of `tgr_ingress` missed setup by 44.2 ps on the path from the free
-counts through the port arbiter to the steer registers. The arbiter now
-orders the requests before the free counts arrive, so that only the
-position of each group among the able groups selects its record late in the
-cycle, and `tgr_ingress` closes again with +290.0 ps of setup slack.
+This tree holds release 1.1. It contains the instance `tgr_top` and the
+chip-level readout core `tgr_quad` with its companion block `tgr_agg`, which
+sends the frames of four instances over one, two or four bonded lanes.
+Against release 1.0 of the instance, release 1.1 brings these changes:
 
-Every feature of the instance is in the RTL and exercised at the top level,
+- A counting fix. Release 1.0 dropped a record that was judged late and
+  taken in the last cycle before a core reset (`i_rst_n`) without a count in
+  LATE_HITS and LOST_HITS, although the specification counts every late
+  record and keeps the counters through a core reset. `tgr_ingress` now
+  registers its late count without a reset, and `core_reset_sweep` and
+  `core_reset_random` check it.
+- A reordered port arbiter. With the fix, the first layout of `tgr_ingress`
+  missed setup by 44.2 ps on the path from the free counts through the
+  arbiter to the steer registers. `tgr_rr_multi` now orders the requests
+  before the free counts arrive, and `tgr_ingress` closes with +290.0 ps.
+- The raw lane mode of the instance and the bonded shared lanes of
+  `tgr_quad` (see Bonded shared lanes below).
+- The specification states which service frames survive a register-file
+  reset, at the ports of `tgr_top` and of `tgr_quad`, and the reference
+  models check it.
+
+Every feature of release 1.1 is in the RTL and exercised at the top level,
 and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
 tests and says where a check is made only in a unit test. The known issues
-below hold no data corruption and no hang. With the shipped flow, the ten
-units of `tgr_top` close with `make pnr`, nine of them on the RTL of release
-1.0 and `tgr_ingress` on the RTL as committed, and `make -C syn boundary`
-checks the 92 chains between them from the committed port reports, all of
-which fit. Every unit port is timed from the clock at a reference flop of
+below hold no data corruption and no hang. The ten units of `tgr_top` and
+the six units of `tgr_agg` close with `make pnr`. Nine units of `tgr_top`
+were laid out on the RTL of release 1.0, which release 1.1 leaves
+unchanged, because only `tgr_ingress` and its arbiter primitive changed
+since. `tgr_ingress` and the units of `tgr_agg` were laid out on the RTL of
+release 1.1. `make -C syn boundary` checks the 147 chains between the units
+from the committed port reports (92 in `tgr_top`, 55 in `tgr_quad`), and all
+of them fit. Every unit port is timed from the clock at a reference flop of
 the unit, and the top-level clock tree must balance these flops within 50 ps
 (see Constraints in [doc/implementation.rst](doc/implementation.rst)). The
-figures below were measured on the RTL of the instance as committed, with
-the fix and the reordered arbiter, except where a row names release 1.0 or
-the RTL before the reordered arbiter.
-
-The bonded shared lanes (`tgr_agg` and `tgr_quad`) are not part of a
-release. Their RTL, specification and tests are in the tree and run in CI,
-and the section below says what is still missing.
+figures below were measured on the RTL of release 1.1, except where a row
+names release 1.0.
 
 ## Measured results
 
@@ -157,10 +164,10 @@ and the section below says what is still missing.
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms | `make coverage` |
 | Mutants | every one killed or proved equivalent | 37 of 38 killed (the 8 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL as committed (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
-| Synthesized netlist in a top-level test | passes | `smoke` passed on the netlist of the RTL as committed, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL of release 1.1 (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 1.1, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks, build 1,003 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Chains between the units of `tgr_top` | every chain checked and fits | On the committed reports, 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +78.7 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL as committed, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL of release 1.1 with the reference model before the service-frame rule of the register-file reset, seeds 1 to 10 with it, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
 including the induction invariants at 12. `make formal-deep` reaches the
@@ -210,19 +217,27 @@ resynchronization. The bonded stream and the register map of `tgr_agg` are
 specified in [doc/interface.rst](doc/interface.rst) and its units in
 [doc/microarchitecture.rst](doc/microarchitecture.rst).
 
-This part is in development and not in a release. The RTL of every unit,
-the specification, the unit benches of `tgr_agg` and the top-level tests of
-`tgr_quad` are in the tree and in `make test`, `make lint` and `make elab`,
-its mutant rows are in `make mutants`, and the frame-order proofs of the
-merge and the bond are in `make formal`. `tgr_agg` synthesizes to about
-63,000 cells, past the 40,000 at which the flow runs a block whole, so `make
-pnr` lays it out unit by unit: one `tgr_agg_in` and one `tgr_agg_src`, each
-of which stands for all four, then `tgr_agg_merge`, `tgr_agg_bond`,
-`tgr_agg_mode` and `tgr_agg_csr`. All six close. The 55 chains between them
-and between `tgr_top` and `tgr_agg` are in `make -C syn boundary`, and all
-fit, the tightest (a core reset of an instance through the valid of
-`tgr_lane` into the input stage) by +286.5 ps. `tgr_quad` is synthesized as
-a whole.
+This part is in release 1.1. The RTL of every unit, the specification, the
+unit benches of `tgr_agg` and the top-level tests of `tgr_quad` are in
+`make test`, `make lint` and `make elab`, its mutant rows are in `make
+mutants`, and the frame-order proofs of the merge and the bond are in `make
+formal`. `tgr_agg` synthesizes to 65,620 cells, past the 40,000 at which the
+flow runs a block whole, so `make pnr` lays it out unit by unit: one
+`tgr_agg_in` and one `tgr_agg_src`, each of which stands for all four, then
+`tgr_agg_merge`, `tgr_agg_bond`, `tgr_agg_mode` and `tgr_agg_csr`. All six
+close. The 55 chains between them and between `tgr_top` and `tgr_agg` are in
+`make -C syn boundary`, and all fit, the tightest (a core reset of an
+instance through the valid of `tgr_lane` into the input stage) by +286.5 ps.
+`tgr_quad` is synthesized as a whole.
+
+The whole netlist of `tgr_quad` leaves reset from X with every control
+output known (`make -C syn gl-quad`). The chip test on a netlist runs on the
+netlist of `tgr_agg` with the four instances as RTL (`make -C syn
+gl-quad-test`). A test of the whole netlist was not run, for two reasons.
+Its Verilator build was still converting the netlist after 24 minutes at
+7.8 GB, and the testbench reads each instance's lane through a probe bound
+into `tgr_top`, which a flat netlist does not have. The instance netlist
+runs through the `tgr_top` bench on its own (`make -C syn gl-test`).
 
 The load points rest on the cost of the event format: about 0.69 data blocks
 per hit and two control blocks per event and window of four crossings,
@@ -242,7 +257,9 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass | `make regress-quad SEEDS=100` |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
 | Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+418.6 ps after gate sizing), 768,991 cells, 512 macros | `make synth SYNTH_TOP=tgr_quad` |
-| Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg`, `make -C syn unit-synth UNITS=tgr_agg` |
+| Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,620 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
+| Synthesized netlist of `tgr_quad` in a chip test | passes | `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (232,762, 255,491, 240,020 and 251,295 checks, build 247 to 286 s), and `quad_bonded_n4` on seed 104 (303,294 checks) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
+| Whole netlist of `tgr_quad` started from X | every control output known after reset | `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 768,991 cells (compile 119 s, run 90 s, 7.7 GB) | `make -C syn gl-quad` |
 
 ## Known issues
 
@@ -262,6 +279,6 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
-| The number of service frames a lane holds at a register-file reset is assumed | The specification says that a frame the lane has already taken is still sent after `i_presetn`, but not how many frames the lane can hold. The reference model of `tgr_top` lets one such frame survive, which the design met in `apb_reset_queue`. In `tgr_quad` the model keeps every older frame, because frames can wait in `tgr_agg` out of sight of the ports, and no `tgr_quad` test had a frame queued at a register-file reset. `mixed` found a queued frame at its register-file reset on one of seeds 1 to 20. |
-| A raw block leaving an input stage in the first cycle of an instance reset is not aimed at | In the recovery toward independent mode, the raw head of an input stage of `tgr_agg` may still leave toward its lane in the first cycle of a core reset of its instance, as specified. No test aims at that cycle, and the receiver model awaits no raw block at such a reset, so it would place its notice ahead of that block. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
+| Survivors of a register-file reset are only bounded in `tgr_quad` | The specification gives the service frames that survive `i_presetn` exactly at `tgr_top` in normal mode, and as a bound elsewhere: two on a raw lane, and in `tgr_quad` 3, 41 + N or 45 by the mode in force, because frames wait in `tgr_agg` out of sight of the ports. Every `tgr_quad` test checks the bound and the order of the survivors, and `quad_svc_reset` reaches each bound with the lanes stalled and the queue full. The order of monitor frames among readback frames across the reset is not checked, the standalone instances of the `tgr_quad` bench are held to the raw bound of two, and no test reaches 45 frames during the recovery after a core reset of `tgr_agg`. |
+| A raw head leaving an input stage at an instance reset is aimed at only on free-running lanes | `quad_stage_reset_raw` resets each instance 1 to 12 cycles after the first block on its lane in the recovery toward independent mode. 8 of its 48 trials hit the cycle in which the raw head leaves toward its lane (4 headers, 4 data blocks), and that block goes ahead of the reset notice and decodes. The lanes do not stall in that test, no trial hits a raw trailer or service block, and no `tgr_agg` bench test aims at that cycle. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
