@@ -29,7 +29,7 @@ i_presetn              in     1       register-file reset, synchronous,
 i_cg_valid             in     8       record offered, one bit per column
                                       group
 o_cg_ready             out    8       record taken when valid and ready
-i_cg_record            in     8x62    region record per port (``rec_t``)
+i_cg_record            in     8x70    region record per port (``rec_t``)
 i_fc_strobe            in     1       fast command present
 i_fc_cmd               in     3       command, see below
 i_fc_tag               in     5       trigger tag
@@ -53,6 +53,9 @@ Region record
 ============  =======  =====================================================
 Field         Bits     Meaning
 ============  =======  =====================================================
+fine          69:62    arrival time of the earliest hit pixel, in units of
+                       1/256 of a crossing after the start of the crossing
+                       named by ``stamp``
 addr          61:49    address of the 2 x 4-pixel region
 hitmap        48:41    bit ``i`` set when pixel ``i`` was hit
 tot           40:9     ToT of pixel ``i`` in bits ``9+4i+3 .. 9+4i``
@@ -60,7 +63,9 @@ stamp         8:0      BCID of the crossing the hit belongs to
 ============  =======  =====================================================
 
 Pixel ``i`` of a region sits in column ``i / 4`` and row ``i mod 4``. A ToT
-value is carried for every pixel but sent only for hit pixels.
+value is carried for every pixel but sent only for hit pixels. A matrix
+without fine time ties ``fine`` to zero, and bits 61:0 are then the 62-bit
+record of release 1.0.
 
 Column-group rate
 ~~~~~~~~~~~~~~~~~
@@ -229,6 +234,91 @@ at admission. Rows are freed when their last walk finishes, so a row held by
 a slow event can cause later triggers to be skipped even while other rows are
 free.
 
+Fine time and time gate
+-----------------------
+
+Every stored hit keeps the fine time of its record. An event can send the
+fine time with each hit, and a time gate can keep only the hits of a served
+event that lie in a programmed part of its window, so that the lane carries
+the in-time hits only. Both are off after a register-file reset, and the
+instance then sends the events of release 1.0 bit for bit.
+
+Hit time
+~~~~~~~~
+
+Inside an event, the time of a hit is ``offset * 256 + fine``, where
+``offset`` is the crossing offset of the hit in the window (0 for the oldest
+crossing, of age ``L + W - 1``) and ``fine`` the fine time of its record. The
+time therefore runs forward across crossing boundaries, from 0 to
+``256 W - 1``, which is 0 to 1,023 for a window of four crossings.
+
+Settings and when they apply
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settings are ``FINE_CTRL.SEND``, ``FINE_CTRL.GATE``, GATE_START and
+GATE_LENGTH (see Registers). The core runs on active copies of them, which
+follow the rule of the active LATENCY and WINDOW: a core reset loads them
+from the programmed registers, and every BCR strobe loads them again with the
+values that the registers hold in the cycle of the strobe.
+
+Each trigger takes the active settings of its own strobe, after that
+strobe's BCR if it has one (a calibration trigger can fire on a BCR strobe).
+Its event is built with these settings whether it is served or skipped, and
+whatever is in flight when they change, so a change at a BCR never splits an
+event. A trigger that is lost takes no settings.
+
+Gate
+~~~~
+
+With GATE set for an event, a hit of that event is sent when
+
+``GATE_START <= time < GATE_START + GATE_LENGTH``
+
+where the end is taken in 11 bits and reaches at most 2,047, so it never
+wraps. Every other hit of the event is not sent, and it is counted once in
+GATED_HITS. With GATE clear every hit is sent. The gate works whether SEND is
+set or not.
+
+The gate is applied per event. A record in the windows of two overlapping
+triggers has a different time in each, so it can be sent in one event and
+gated in the other. The hit count of the trailer is the number of hits sent.
+Every hit gated from an event is counted in GATED_HITS before the event's
+trailer is offered on the lane.
+
+===========================================  ================================
+Case                                         Outcome
+===========================================  ================================
+GATE_START 0, GATE_LENGTH 1,024              every hit is sent
+Gate reaching past the window, such as 768   hits of time 768 to
+and 512 with WINDOW 4                        ``256 W - 1`` are sent
+Gate starting at ``256 W`` or later          header and trailer, no data
+                                             blocks, hit count 0, every hit
+                                             gated
+Every hit of the event outside the gate      the same
+Truncated event                              the gate applies to the hits
+                                             of the readable part, and only
+                                             they are counted
+Skipped event                                no hits, nothing counted
+===========================================  ================================
+
+Fine time on the lane
+~~~~~~~~~~~~~~~~~~~~~
+
+With SEND set for an event, each of its hit codes carries the 8-bit fine
+time after the region address (see Hit code). The header shows the settings
+that the event was built with, ``P[52]`` SEND and ``P[53]`` GATE, on served
+and skipped events alike, so a receiver decodes every event alone.
+
+The fine time adds load to the lane. At 12 hits per crossing and WINDOW 4,
+a hit costs about 0.69 data blocks without the fine time and about 0.81
+with it, and each event adds two control blocks and about half a block of
+padding. At one trigger per 20 crossings the lane has 40 block slots per
+trigger, and an event with the fine time and no gate needs about 40. The
+fine time with no gate is therefore specified for one trigger per 24
+crossings at that hit rate, with monitor frames off. A gate of half the
+window, such as 512 from 256, brings an event down to about 22 blocks, well
+within one trigger per 20 crossings.
+
 Events
 ------
 
@@ -248,8 +338,10 @@ Block      Type   Fields of ``P``
 Idle       0x1E   ``P[63:8]`` zero
 Header     0x78   ``[12:8]`` tag, ``[21:13]`` BCID, ``[37:22]`` L1ID,
                   ``[40:38]`` window (1 to 4), ``[41]`` skipped,
-                  ``[49:42]`` lost triggers, ``[63:50]`` zero
-Trailer    0xE1   ``[23:8]`` hits sent, ``[24]`` truncated, ``[25]``
+                  ``[49:42]`` lost triggers, ``[51:50]`` zero, ``[52]``
+                  fine time sent, ``[53]`` gate applied, ``[63:54]``
+                  zero
+Trailer    0xE1   ``[23:8]`` hits sent after the gate, ``[24]`` truncated, ``[25]``
                   corrected error, ``[30:26]`` tag, ``[63:31]`` zero
 Service    0x4B   ``[15:8]`` kind (1 readback, 2 monitor), ``[31:16]``
                   register address, ``[63:32]`` value
@@ -268,8 +360,13 @@ A hit is:
 
 1. the crossing offset, 2 bits;
 2. the region address, 13 bits;
-3. the hitmap tree code, 2 to 14 bits;
-4. the ToT of every hit pixel in rising pixel order, 4 bits each.
+3. the fine time, 8 bits, only when the header's ``P[52]`` is set;
+4. the hitmap tree code, 2 to 14 bits;
+5. the ToT of every hit pixel in rising pixel order, 4 bits each.
+
+A hit code is at most 61 bits long without the fine time and at most 69
+bits with it (every pixel hit), so a hit can cover parts of three data
+blocks.
 
 The tree code splits the hitmap into the halves ``hitmap[3:0]`` and
 ``hitmap[7:4]``, each half into pairs (``[1:0]`` and ``[3:2]`` of the half),
@@ -416,6 +513,11 @@ Address  Name            Type  Reset        Meaning
                                             register at the written address
 0x024    COUNTER_CLEAR   WO    -            writing 1 clears every counter;
                                             other values are out of range
+0x028    FINE_CTRL       RW    0            ``[0]`` SEND, ``[1]`` GATE;
+                                            other bits must be 0
+0x02C    GATE_START      RW    0            0 to 1,023, first hit time sent
+0x030    GATE_LENGTH     RW    1024         1 to 1,024, number of hit times
+                                            sent
 0x040    LOST_HITS       RO    0            records dropped (late or no
                                             entry)
 0x044    LATE_HITS       RO    0            records dropped as late
@@ -431,6 +533,8 @@ Address  Name            Type  Reset        Meaning
                                             links
 0x060    TRUNCATED       RO    0            events marked truncated
 0x064    SCRUBBED        RO    0            configuration copies repaired
+0x068    GATED_HITS      RO    0            hits removed from events by the
+                                            time gate
 =======  ==============  ====  ===========  ==================================
 
 Counters are 32 bits and saturate. A COUNTER_CLEAR write wins over
@@ -451,12 +555,15 @@ address, or while the queue is full, answers ``o_pslverr`` and queues
 nothing. With ``LANE_CTRL.MONITOR`` set, a monitor frame is queued every
 MON_PERIOD slots (blocks taken, or six-cycle slots in raw mode), cycling through the counters from LOST_HITS to
 SCRUBBED. A monitor frame that finds the queue full is skipped and the next
-one moves on to the following counter.
+one moves on to the following counter. GATED_HITS is not in the monitor
+cycle, so that the lane of an instance with the fine-time settings at their
+reset values is that of release 1.0. Read it with READBACK.
 
 The programmed configuration (LATENCY, WINDOW, CAL_DELAY, CAL_TAG, LANE_CTRL,
-MON_PERIOD) and the active LATENCY and WINDOW are each held in three copies
-that are voted and rewritten from the vote every cycle. A repaired copy is
-counted in SCRUBBED.
+MON_PERIOD, FINE_CTRL, GATE_START, GATE_LENGTH) and the active LATENCY,
+WINDOW and fine-time settings are each held in three copies that are voted
+and rewritten from the vote every cycle. A repaired copy is counted in
+SCRUBBED.
 
 Errors and limits
 -----------------
@@ -483,6 +590,14 @@ Uncorrectable link error in a free list    list cut at that entry, the rest
                                            counted in LEAKED, STATUS.FLIST_ERR
 Lane stalled                               events wait, triggers queue, then
                                            skip, then are lost
+GATE_START above 1,023, GATE_LENGTH 0 or   ``o_pslverr``, nothing changes
+above 1,024, FINE_CTRL bits other than
+1:0 set
+Fine-time setting written between BCRs     programmed only; triggers keep the
+                                           active setting until the next BCR
+                                           strobe
+Every hit of a served event gated          header and trailer, no data
+                                           blocks, hit count 0
 =========================================  ===================================
 
 Where requests meet
@@ -495,6 +610,12 @@ TRIG on the strobe where a calibration     TRIG first, then the calibration
 trigger fires                              trigger
 APB write of LATENCY or WINDOW in the      the BCR uses the old programmed
 cycle of a BCR strobe                      value
+APB write of FINE_CTRL, GATE_START or      the BCR uses the old programmed
+GATE_LENGTH in the cycle of a BCR strobe   value
+Calibration trigger firing on a BCR        it takes the settings that the
+strobe                                     BCR activates
+One record in the windows of two           its time is taken in each window,
+overlapping triggers                       so each event gates it alone
 Record taken in the cycle its crossing     judged with the state before that
 closes (the closing strobe's cycle)        strobe, so it is stored
 Record taken in the cycle after the        late
@@ -528,8 +649,8 @@ the instance becomes unsynchronized. The BCID and the L1ID restart at 0, and
 an armed calibration trigger is dropped. Unless it is a BCR, the first strobe
 after the reset advances the BCID, so its crossing has BCID 1. Registers,
 counters and queued service frames are kept, and the frames are sent after
-the reset ends. The active LATENCY and WINDOW are loaded from the programmed
-registers. A block that the lane had already taken from the encoder or the
+the reset ends. The active LATENCY, WINDOW and fine-time settings are loaded
+from the programmed registers. A block that the lane had already taken from the encoder or the
 register file is lost.
 
 A receiver of the lane must be told of every core reset, because no block
@@ -558,8 +679,9 @@ A lane that leaves the core reset in raw mode offers raw blocks without an
 idle first, and the chip block that asked for raw mode sees the reset itself.
 
 ``i_presetn`` low returns every register and counter to its reset value and
-empties the queue of service frames. The core keeps running on its active
-LATENCY and WINDOW until the next BCR.
+empties the queue of service frames. The fine-time settings return to off,
+with a gate of 1,024 from 0. The core keeps running on its active LATENCY,
+WINDOW and fine-time settings until the next BCR.
 
 The lane is not reset by ``i_presetn``, and a frame that it has taken from the
 queue is still sent. The queue is emptied at the end of the first cycle in
@@ -625,7 +747,7 @@ i_agg_rst_n            in     1       core reset of ``tgr_agg``
 i_presetn              in     1       reset of all five register files
 i_cg_valid             in     4x8     column groups of each instance
 o_cg_ready             out    4x8     column groups of each instance
-i_cg_record            in     4x8x62  column groups of each instance
+i_cg_record            in     4x8x70  column groups of each instance
 i_fc_strobe            in     1       fast command, given to the four
 i_fc_cmd               in     3       instances in the same cycle
 i_fc_tag               in     5
@@ -684,7 +806,8 @@ Abort      0x55   ``[9:8]`` source, ``[11:10]`` reason (1 protocol error,
 
 In bonded mode every header carries its source (instance 0 to 3) in
 ``P[51:50]`` and every service block in ``P[15:14]``, bits that the instance
-leaves zero. Data blocks and trailers carry no source. An abort closes the
+leaves zero. The fine-time flags ``P[52]`` and ``P[53]`` of a header pass
+unchanged. Data blocks and trailers carry no source. An abort closes the
 frame it follows, and a receiver discards that frame. The top six bits of
 the marker pattern are not all zero, so an idle whose first 58 bits were
 descrambled with a wrong history (its top six bits stay right) is never
@@ -1307,6 +1430,10 @@ tests of the ``tgr_quad`` testbench, and no result is recorded here yet.
   off, with 2, 6 and 12 hits per crossing per instance at ``N`` = 1, 2 and 4,
   no trigger is skipped or lost and no record is lost over 20,000 crossings
   on each of three seeds.
+- The same load points with ``FINE_CTRL.SEND`` and ``FINE_CTRL.GATE`` set,
+  GATE_START 256 and GATE_LENGTH 512 in every instance, skip and lose
+  nothing on each of three seeds, and every hit received carries the fine
+  time of its record.
 
 The load points rest on the cost of the event format. A window of four
 crossings costs two control blocks per instance and about 0.69 data blocks
@@ -1314,4 +1441,7 @@ per hit, and a lane has 40 block slots per trigger at one trigger per 20
 crossings. The four instances then bring about 30 blocks per trigger at
 ``N`` = 1 (75 % of one lane), 74 at ``N`` = 2 (93 % of two lanes) and 140 at
 ``N`` = 4 (88 % of four lanes). At ``N`` = 1 and 3 hits per crossing they
-bring about 41 blocks for 40 slots, which one lane cannot carry.
+bring about 41 blocks for 40 slots, which one lane cannot carry. With the
+fine time sent and no gate they would bring about 36 of 40 slots at ``N`` =
+1, 88 of 80 at ``N`` = 2 and 166 of 160 at ``N`` = 4, so the fine-time load
+points run with the gate of 512 from 256, which brings about 23, 49 and 88.

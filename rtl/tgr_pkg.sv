@@ -86,18 +86,58 @@ package tgr_pkg;
   localparam logic [7:0] SVC_READBACK = 8'h01;
   localparam logic [7:0] SVC_MONITOR = 8'h02;
 
-  // Region record, 62 bits, stored whole
+  // Region record, 70 bits
+  // The fine time sits above the release 1.0 fields, so a 62-bit record
+  // zero-extended is a record with fine time 0.
   localparam int ADDR_W = 13;
   localparam int PIXELS = 8;
   localparam int TOT_W = 4;
-  localparam int REC_W = ADDR_W + PIXELS + PIXELS * TOT_W + BCID_W;
+  localparam int FINE_W = 8;
+  localparam int REC_W = FINE_W + ADDR_W + PIXELS + PIXELS * TOT_W + BCID_W;
 
   typedef struct packed {
+    logic [FINE_W-1:0] fine;
     logic [ADDR_W-1:0] addr;
     logic [PIXELS-1:0] hitmap;
     logic [PIXELS-1:0][TOT_W-1:0] tot;
     logic [BCID_W-1:0] stamp;
   } rec_t;
+
+  // Stored entry, 61 of the 64 bits of a buffer word
+  // The stamp is not stored: the sublist of an entry names its crossing.
+  localparam int HIT_W = ADDR_W + PIXELS + PIXELS * TOT_W + FINE_W;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [PIXELS-1:0] hitmap;
+    logic [PIXELS-1:0][TOT_W-1:0] tot;
+    logic [FINE_W-1:0] fine;
+  } hit_t;
+
+  // Fine time and time gate
+  // A hit time is {offset, fine}, 0 to 1,023 for a window of four crossings.
+  // The gate end is taken in one more bit, so it reaches 2,047.
+  localparam int TIME_W = OFFSET_W + FINE_W;
+  localparam int GATE_W = TIME_W + 1;
+  localparam int GATE_START_MAX = 1023;
+  localparam int GATE_LENGTH_MIN = 1;
+  localparam int GATE_LENGTH_MAX = 1024;
+  localparam int GATE_LENGTH_RESET = 1024;
+
+  // Programmed or active fine-time settings
+  typedef struct packed {
+    logic send;
+    logic gate;
+    logic [TIME_W-1:0] start;
+    logic [GATE_W-1:0] length;
+  } fine_cfg_t;
+
+  // Gate of one event, end exclusive
+  typedef struct packed {
+    logic on;
+    logic [TIME_W-1:0] start;
+    logic [GATE_W-1:0] stop;
+  } gate_t;
 
   // Fast commands
   typedef enum logic [2:0] {
@@ -120,7 +160,7 @@ package tgr_pkg;
   typedef struct packed {
     logic is_close;
     logic [SEQ_W-1:0] seq;
-    rec_t rec;
+    hit_t hit;
   } stream_item_t;
 
   // Alloc to bucket
@@ -152,6 +192,7 @@ package tgr_pkg;
   typedef struct packed {
     logic [HELD_W-1:0] first_row;
     logic [WIN_W-1:0]  window;
+    gate_t             gate;
   } walk_desc_t;
 
   // Walk to expire, in issue order
@@ -172,13 +213,17 @@ package tgr_pkg;
     logic [L1ID_W-1:0] l1id;
     logic [WIN_W-1:0] window;
     logic [LOST_W-1:0] lost;
+    logic send;
+    logic gate;
   } event_desc_t;
 
   // Walk to event builder
+  // A gated hit still passes the slot buffer and returns its credit there
   typedef struct packed {
     logic [WALK_W-1:0] slot;
+    logic gated;
     logic [OFFSET_W-1:0] offset;
-    rec_t rec;
+    hit_t hit;
   } walk_hit_t;
 
   // Event builder to encoder
@@ -199,7 +244,7 @@ package tgr_pkg;
     item_kind_e kind;
     event_desc_t header;
     logic [OFFSET_W-1:0] offset;
-    rec_t rec;
+    hit_t hit;
     trailer_t trailer;
   } evb_item_t;
 
@@ -225,6 +270,7 @@ package tgr_pkg;
     logic prbs;
     logic monitor;
     logic [15:0] monitor_period;
+    fine_cfg_t fine;
   } config_t;
 
   // Counter increments into the register file
@@ -239,6 +285,7 @@ package tgr_pkg;
     logic [COUNT_W+1:0] leaked;
     logic truncated;
     logic scrub;
+    logic gated;
   } counter_inc_t;
 
   /* verilator lint_on UNUSEDPARAM */
