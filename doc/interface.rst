@@ -324,7 +324,8 @@ Events
 
 An event is a header control block, zero or more data blocks of coded hits,
 and a trailer control block. Hits of a served event come in any order. Each
-stored record of the window is sent exactly once per event.
+stored record of the window is sent exactly once per event, unless the time
+gate of the event removes it.
 
 Block payload
 ~~~~~~~~~~~~~
