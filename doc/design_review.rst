@@ -388,3 +388,90 @@ boundary check of the routed units.
        ``agg_stage_reset_bonded``; ``agg_stage_ready``;
        ``agg_stage_mode_change``; ``agg_independent_latency``;
        ``quad_cut_held``; ``make formal`` (``agg_in_prove``)
+
+Fine time and time gate
+-----------------------
+
+The plan of the fine time and the time gate was reviewed before its RTL, by
+a reviewer who had the requirements and the whole plan. The reviewer worked
+cases through the new settings, the gate and the event format, and through
+their joins with the instance and the bonded lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - WINDOW 4, GATE_START 0 and GATE_LENGTH 1,024, meant to keep every
+       hit. A 10-bit compare wraps the end of the gate to 0 and every event
+       arrives empty. A gate of 512 from 768 wraps to 256 and keeps nothing
+       instead of times 768 to 1,023.
+     - Data loss
+     - The end of the gate is taken in 11 bits and reaches 2,047.
+       GATE_LENGTH is an 11-bit field, and the compare is an 11-bit window
+       test.
+     - ``fine_gate_edges``; ``fine_gate_full``; ``walk_gate``
+   * - F2
+     - The fine time sent with no gate at 12 hits per crossing and WINDOW
+       4. A trigger then costs about 40 blocks, so at one trigger per 21
+       crossings the lane is 96 % to 98 % loaded and random triggers
+       overflow the trigger queue.
+     - Target miss
+     - The specification states the limit with the fine time and no gate
+       at the load of the release 1.0 operating point, one trigger per 24
+       crossings with monitor frames off.
+     - ``lane_load_fine_24`` on three seeds
+   * - F3
+     - The header flags placed in bits that the instance leaves zero,
+       among them ``P[51:50]``, where ``tgr_agg`` writes the source in
+       bonded mode. Source 1 would then show the fine time on an event
+       without it, and the receiver would decode every hit wrongly.
+     - Data corruption
+     - The flags are ``P[52]`` (fine time sent) and ``P[53]`` (gate
+       applied), clear of the source field.
+     - ``quad_load_n1_gate``, ``quad_load_n2_gate`` and
+       ``quad_load_n4_gate`` on three seeds
+   * - F4
+     - The direction of the crossing offset was not restated for the hit
+       time. With offset 0 at the newest crossing, a gate of 200 to 311
+       would keep two slices 1.6 crossings apart.
+     - Minor
+     - Offset 0 is the oldest crossing of the window, as the event format
+       already numbers it, so the hit time runs forward across crossing
+       boundaries.
+     - ``fine_gate_boundary``
+   * - F5
+     - GATE_LENGTH reset to 0, which is out of its range, so setting GATE
+       alone gated every hit.
+     - Minor
+     - GATE_LENGTH resets to 1,024.
+     - ``fine_gate_alone``; ``csr``
+   * - F6
+     - A trigger skipped at strobe ``s`` with SEND clear, then a BCR at
+       ``s + 1`` that sets SEND. The skip queue held no settings, so the
+       skipped header would show SEND set.
+     - Minor
+     - Each skip-queue entry carries the two flags of its trigger's strobe.
+     - ``fine_bcr_change``; ``trig``
+   * - F7
+     - The lane budget left out the padding of the last data block of each
+       frame. At ``N`` = 1 a frame of about 8 hits costs about 9 blocks, so
+       the fine time with no gate takes about 36 of 40 slots, too close
+       for random triggers.
+     - Minor (budget)
+     - The budget counts half a block per frame, and the bonded load
+       points with the fine time run with the gate of 512 from 256.
+     - ``quad_load_n1_gate``, ``quad_load_n2_gate`` and
+       ``quad_load_n4_gate`` on three seeds
+   * - F8
+     - The lane-efficiency point with the gate named GATE_LENGTH 512 but
+       not GATE_START, so the kept fraction was open (a start of 768 keeps
+       a quarter of the window).
+     - Minor
+     - GATE_START 256 is named.
+     - ``lane_efficiency_gate`` on three seeds
