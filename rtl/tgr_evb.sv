@@ -31,12 +31,13 @@ module tgr_evb
     output evb_item_t o_item,
     input  logic      i_item_ready,
     output logic      o_event_sent,
-    output logic      o_truncated
+    output logic      o_truncated,
+    output logic      o_gated
 );
 
   localparam int SLOT_COUNT_W = $clog2(HIT_BUF + 1);
   localparam int STARTS_W = WALK_W + 1;
-  localparam int BUF_W = OFFSET_W + REC_W;
+  localparam int BUF_W = 1 + OFFSET_W + HIT_W;
 
   typedef enum logic [1:0] {
     ST_HEADER = 2'd0,
@@ -46,8 +47,9 @@ module tgr_evb
   } state_e;
 
   typedef struct packed {
+    logic gated;
     logic [OFFSET_W-1:0] offset;
-    rec_t rec;
+    hit_t hit;
   } slot_hit_t;
 
   // Output entry carries the slot so that the release follows the trailer
@@ -68,6 +70,8 @@ module tgr_evb
   logic [NUM_WALKS-1:0] ended_r;
   logic [NUM_WALKS-1:0] end_truncated_r;
   logic [NUM_WALKS-1:0] end_corrected_r;
+  logic drop_gated;
+  logic gated_r;
 
   // Slot buffers
   logic [NUM_WALKS-1:0] buf_push;
@@ -91,8 +95,9 @@ module tgr_evb
   logic [WALK_W-1:0] release_slot_r;
 
   // Store hits per slot
+  assign hit_data.gated = i_hit.gated;
   assign hit_data.offset = i_hit.offset;
-  assign hit_data.rec = i_hit.rec;
+  assign hit_data.hit = i_hit.hit;
 
   for (genvar s = 0; s < NUM_WALKS; s++) begin : g_slot
     assign buf_push[s] = i_hit_valid && (i_hit.slot == WALK_W'(s));
@@ -145,6 +150,7 @@ module tgr_evb
     out_data = '0;
     o_ev_ready = 1'b0;
     buf_pop = '0;
+    drop_gated = 1'b0;
     unique case (state_r)
       ST_HEADER: begin
         o_ev_ready = i_rst_n && out_ready && (i_ev.skipped || started);
@@ -158,9 +164,13 @@ module tgr_evb
       ST_HITS: begin
         out_data.item.kind = ITEM_HIT;
         out_data.item.offset = buf_head[slot_r].offset;
-        out_data.item.rec = buf_head[slot_r].rec;
+        out_data.item.hit = buf_head[slot_r].hit;
         if (buf_valid[slot_r]) begin
-          if (out_ready) begin
+          // Drop a gated head whether the encoder is ready or not
+          if (buf_head[slot_r].gated) begin
+            drop_gated = 1'b1;
+            buf_pop[slot_r] = 1'b1;
+          end else if (out_ready) begin
             out_push = 1'b1;
             buf_pop[slot_r] = 1'b1;
           end
@@ -218,8 +228,19 @@ module tgr_evb
     end
   end
 
-  // Return a credit for every hit that leaves a slot buffer
+  // Return a credit for every hit that leaves a slot buffer, sent or gated
   assign o_credit = buf_pop;
+
+  // Register the gated pulse for the counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gated_r <= 1'b0;
+    end else begin
+      gated_r <= drop_gated;
+    end
+  end
+
+  assign o_gated = gated_r;
 
   // Decouple the encoder handshake
   tgr_skid #(
@@ -267,6 +288,62 @@ module tgr_evb
 
   // Assertions
 `ifndef SYNTHESIS
+  // Count the hits taken since the last header
+  logic [HITS_W-1:0] sent_hits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_hits_r <= '0;
+    end else if (out_take && (o_item.kind == ITEM_HEADER)) begin
+      sent_hits_r <= '0;
+    end else if (out_take && (o_item.kind == ITEM_HIT)) begin
+      sent_hits_r <= sent_hits_r + 1'b1;
+    end
+  end
+
+  a_trailer_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_take && (o_item.kind == ITEM_TRAILER) |-> o_item.trailer.hits == sent_hits_r)
+  else $error("tgr_evb: trailer hit count differs from the hits sent");
+
+  // Count the hits of each walk that pass the gate
+  logic [HITS_W-1:0] kept_hits_r[NUM_WALKS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_WALKS; s++) begin
+        kept_hits_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_WALKS; s++) begin
+        if ((state_r == ST_TRAILER) && out_push && (slot_r == WALK_W'(s))) begin
+          kept_hits_r[s] <= '0;
+        end else if (buf_push[s] && !i_hit.gated) begin
+          kept_hits_r[s] <= kept_hits_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_trailer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_TRAILER) && out_push |-> out_data.item.trailer.hits == kept_hits_r[slot_r])
+  else $error("tgr_evb: trailer hit count differs from the hits inside the gate");
+
+  a_gated_not_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_HITS) && out_push |-> !buf_head[slot_r].gated)
+  else $error("tgr_evb: gated hit sent");
+
+  a_gated_drop_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   drop_gated |-> (state_r == ST_HITS) && buf_valid[slot_r] && !out_push)
+  else $error("tgr_evb: gated hit dropped outside the hit state");
+
+  a_gated_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gated |-> state_r == ST_HITS)
+  else $error("tgr_evb: gated pulse outside the hit state");
+
   a_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (buf_push & buf_full) == '0)
   else $error("tgr_evb: hit for a full slot buffer");

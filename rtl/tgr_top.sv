@@ -88,7 +88,7 @@ module tgr_top
   logic         [NUM_GROUPS-1:0]              rd_valid;
   logic         [   ENTRY_W-1:0]              rd_entry            [NUM_GROUPS];
   logic         [NUM_GROUPS-1:0]              rd_grant;
-  rec_t                                       rd_data             [NUM_GROUPS];
+  hit_t                                       rd_data             [NUM_GROUPS];
 
   // Alloc status
   logic         [NUM_GROUPS-1:0]              drop;
@@ -139,6 +139,7 @@ module tgr_top
   logic                                       item_ready;
   logic                                       event_sent;
   logic                                       truncated;
+  logic                                       gated;
   logic                                       word_valid;
   lane_word_t                                 word;
   logic                                       word_ready;
@@ -402,7 +403,8 @@ module tgr_top
       .o_item         (item),
       .i_item_ready   (item_ready),
       .o_event_sent   (event_sent),
-      .o_truncated    (truncated)
+      .o_truncated    (truncated),
+      .o_gated        (gated)
   );
 
   tgr_enc u_enc (
@@ -455,6 +457,7 @@ module tgr_top
     inc.leaked        = leak_sum;
     inc.truncated     = truncated;
     inc.scrub         = scrub;
+    inc.gated         = gated;
   end
 
   tgr_csr u_csr (

@@ -31,7 +31,7 @@ module tgr_walk
     output logic [NUM_GROUPS-1:0] o_rd_valid,
     output logic [   ENTRY_W-1:0] o_rd_entry[NUM_GROUPS],
     input  logic [NUM_GROUPS-1:0] i_rd_grant,
-    input  rec_t                  i_rd_data [NUM_GROUPS],
+    input  hit_t                  i_rd_data [NUM_GROUPS],
 
     // Walk messages
     output logic      o_wmsg_valid,
@@ -70,6 +70,7 @@ module tgr_walk
   logic [HELD_W-1:0] first_row_r[NUM_WALKS];
   logic [WIN_W-1:0] window_r[NUM_WALKS];
   logic [WIN_W-1:0] read_offset_r[NUM_WALKS];
+  gate_t gate_r[NUM_WALKS];
   logic start_r;
 
   // Held-row reader
@@ -131,6 +132,8 @@ module tgr_walk
   logic [GROUP_W-1:0] merge_pointer_r;
   logic [GROUP_W-1:0] merge_pick;
   logic merge_valid;
+  logic [NUM_GROUPS-1:0] head_gated;
+  walk_hit_t merge_hit;
   logic hit_valid_r;
   walk_hit_t hit_r;
 
@@ -215,6 +218,7 @@ module tgr_walk
         read_offset_r[s] <= '0;
         window_r[s] <= '0;
         first_row_r[s] <= '0;
+        gate_r[s] <= '0;
       end
     end else begin
       for (int s = 0; s < NUM_WALKS; s++) begin
@@ -225,6 +229,7 @@ module tgr_walk
           corrected_r[s] <= 1'b0;
           first_row_r[s] <= i_wd.first_row;
           window_r[s] <= i_wd.window;
+          gate_r[s] <= i_wd.gate;
           read_offset_r[s] <= '0;
         end else begin
           if (i_release_valid && (i_release_slot == WALK_W'(s))) begin
@@ -470,9 +475,27 @@ module tgr_walk
     end
   end
 
+  // Gate every engine head against the gate of its walk
+  // Each head is compared before the merge mux, so the compare runs beside
+  // the merge select instead of after it.
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      gate_t gate;
+      logic [GATE_W-1:0] hit_time;
+      gate = gate_r[hit_head[g].slot];
+      hit_time = {1'b0, hit_head[g].offset, hit_head[g].hit.fine};
+      head_gated[g] = gate.on && ((hit_time < {1'b0, gate.start}) || (hit_time >= gate.stop));
+    end
+  end
+
+  always_comb begin
+    merge_hit = hit_head[merge_pick];
+    merge_hit.gated = head_gated[merge_pick];
+  end
+
   always_ff @(posedge i_clk) begin
     if (merge_valid) begin
-      hit_r <= hit_head[merge_pick];
+      hit_r <= merge_hit;
     end
   end
 
@@ -521,6 +544,40 @@ module tgr_walk
 
   // Assertions
 `ifndef SYNTHESIS
+  gate_t dispatch_gate_r[NUM_WALKS];
+
+  // Apply the gate rule in integers
+  function automatic logic gate_keeps(gate_t gate, logic [OFFSET_W-1:0] offset,
+                                      logic [FINE_W-1:0] fine);
+    int hit_time;
+    hit_time = int'(offset) * (1 << FINE_W) + int'(fine);
+    return !gate.on || ((hit_time >= int'(gate.start)) && (hit_time < int'(gate.stop)));
+  endfunction
+
+  // Copy each gate at its dispatch
+  always_ff @(posedge i_clk) begin
+    if (take_wd) begin
+      dispatch_gate_r[dispatch_slot_r] <= i_wd.gate;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_WALKS; s++) begin : g_gate_check
+    gate_t gate;
+
+    assign gate = gate_r[s];
+
+    a_gate_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[s] |=> $stable(gate))
+    else $error("tgr_walk: gate of a busy slot changed");
+  end
+
+  a_hit_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_hit_valid |-> o_hit.gated == !gate_keeps(
+      dispatch_gate_r[o_hit.slot], o_hit.offset, o_hit.hit.fine
+  ))
+  else $error("tgr_walk: gated flag differs from the gate of the walk");
+
   a_window_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    take_wd |-> (i_wd.window != '0) && (32'(i_wd.window) <= WIN_MAX))

@@ -37,7 +37,7 @@ module tgr_walk_engine
     output logic               o_rd_valid,
     output logic [ENTRY_W-1:0] o_rd_entry,
     input  logic               i_rd_grant,
-    input  rec_t               i_rd_data,
+    input  hit_t               i_rd_data,
 
     // Chain end
     output logic               o_finish_valid,
@@ -72,6 +72,13 @@ module tgr_walk_engine
     logic [ENTRY_W-1:0] entry;
     logic               need_link;
   } issue_t;
+
+  // Hit queue entry, gated later in the merge
+  typedef struct packed {
+    logic [WALK_W-1:0]   slot;
+    logic [OFFSET_W-1:0] offset;
+    hit_t                hit;
+  } queued_hit_t;
 
   typedef struct packed {
     logic [CHAIN_W-1:0] chain;
@@ -133,7 +140,8 @@ module tgr_walk_engine
   // Hit queue
   logic hit_full;
   logic [HIT_COUNT_W-1:0] hit_count;
-  walk_hit_t hit_push_data;
+  queued_hit_t hit_push_data;
+  queued_hit_t hit_pop_data;
 
   // Find ready chains
   always_comb begin
@@ -331,11 +339,11 @@ module tgr_walk_engine
   always_comb begin
     hit_push_data.slot   = dat_chain_r[CHAIN_W-1:OFFSET_W];
     hit_push_data.offset = dat_chain_r[OFFSET_W-1:0];
-    hit_push_data.rec    = i_rd_data;
+    hit_push_data.hit    = i_rd_data;
   end
 
   tgr_fifo #(
-      .WIDTH($bits(walk_hit_t)),
+      .WIDTH($bits(queued_hit_t)),
       .DEPTH(HIT_FIFO_DEPTH)
   ) u_hits (
       .i_clk      (i_clk),
@@ -344,10 +352,17 @@ module tgr_walk_engine
       .i_push_data(hit_push_data),
       .o_full     (hit_full),
       .o_pop_valid(o_hit_valid),
-      .o_pop_data (o_hit),
+      .o_pop_data (hit_pop_data),
       .i_pop      (i_hit_pop),
       .o_count    (hit_count)
   );
+
+  always_comb begin
+    o_hit.slot = hit_pop_data.slot;
+    o_hit.gated = 1'b0;
+    o_hit.offset = hit_pop_data.offset;
+    o_hit.hit = hit_pop_data.hit;
+  end
 
   // Reserve hit queue space at load
   always_comb begin
