@@ -545,6 +545,8 @@ module tgr_walk
   // Assertions
 `ifndef SYNTHESIS
   gate_t dispatch_gate_r[NUM_WALKS];
+  gate_t gate_seen_r[NUM_WALKS];
+  logic [NUM_WALKS-1:0] busy_seen_r;
 
   // Apply the gate rule in integers
   function automatic logic gate_keeps(gate_t gate, logic [OFFSET_W-1:0] offset,
@@ -561,13 +563,20 @@ module tgr_walk
     end
   end
 
+  // Keep last cycle's gates and busy slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_seen_r <= '0;
+    end else begin
+      busy_seen_r <= busy_r;
+    end
+    gate_seen_r <= gate_r;
+  end
+
   for (genvar s = 0; s < NUM_WALKS; s++) begin : g_gate_check
-    gate_t gate;
-
-    assign gate = gate_r[s];
-
     a_gate_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[s] |=> $stable(gate))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     busy_seen_r[s] |-> gate_r[s] == gate_seen_r[s])
     else $error("tgr_walk: gate of a busy slot changed");
   end
 

@@ -10,6 +10,8 @@ module tb_walk;
   localparam int RATE_SETTLE = 50;
   localparam int RATE_WINDOW = 400;
   localparam int STEP_CYCLES = 4;
+  localparam int CROSSING_TIME = 1 << FINE_W;
+  localparam int GATE_KINDS = 8;
 
   // Expected event
   class event_c;
@@ -21,7 +23,10 @@ module tb_walk;
     int exp_hits;
     bit exp_truncated;
     bit exp_corrected;
+    int exp_gated;
+    gate_t gate;
     int unsigned exp_set[logic [63:0]];
+    int unsigned walk_set[logic [63:0]];
   endclass
 
   // Expected truncation message
@@ -53,7 +58,7 @@ module tb_walk;
   logic [NUM_GROUPS-1:0] rd_valid;
   logic [ENTRY_W-1:0] rd_entry[NUM_GROUPS];
   logic [NUM_GROUPS-1:0] rd_grant;
-  rec_t rd_data[NUM_GROUPS];
+  hit_t rd_data[NUM_GROUPS];
   logic wmsg_valid;
   walk_msg_t wmsg;
   logic wmsg_ready;
@@ -78,6 +83,7 @@ module tb_walk;
   logic item_ready;
   logic event_sent;
   logic truncated_pulse;
+  logic gated_pulse;
 
   // Random grant and ready bits
   logic hr_rand_r;
@@ -91,13 +97,13 @@ module tb_walk;
   int link_next_m[NUM_GROUPS][TB_ENTRIES];
   int link_err_m[NUM_GROUPS][TB_ENTRIES];
   int owner_m[NUM_GROUPS][TB_ENTRIES];
-  rec_t rec_m[NUM_GROUPS][TB_ENTRIES];
-  rec_t rd_stage[NUM_GROUPS];
+  hit_t hit_m[NUM_GROUPS][TB_ENTRIES];
+  hit_t rd_stage[NUM_GROUPS];
   logic lnk_stage_valid[NUM_GROUPS];
   logic [ENTRY_W-1:0] lnk_stage_next[NUM_GROUPS];
   logic lnk_stage_single[NUM_GROUPS];
   logic lnk_stage_double[NUM_GROUPS];
-  rec_t rd_late[NUM_GROUPS];
+  hit_t rd_late[NUM_GROUPS];
   int alloc_ptr[NUM_GROUPS];
   held_t held_m[HELD_ROWS][NUM_GROUPS];
   int row_cross[HELD_ROWS];
@@ -110,6 +116,8 @@ module tb_walk;
   event_c hr_ev_q[$];
   int hr_off_q[$];
   trunc_c trunc_q[$];
+  event_c slot_ev[NUM_WALKS];
+  int dispatch_slot;
 
   // Settings
   int num_events;
@@ -118,6 +126,7 @@ module tb_walk;
   int single_pct;
   int skip_pct;
   int stall_cycles;
+  int gate_pct;
   string test_name;
   bit rate_mode;
 
@@ -143,6 +152,20 @@ module tb_walk;
   int truncated_pulses;
   event_c cur_ev;
   int recv_hits;
+
+  // Gate progress
+  int gate_kind_count[GATE_KINDS];
+  int gate_on_count;
+  int walk_hits;
+  int walk_gated;
+  int gated_pulses;
+  int stalled_gated;
+  int expected_gated;
+  int empty_gated_events;
+  int edge_before;
+  int edge_start;
+  int edge_last;
+  int edge_stop;
 
   // Link read rate
   bit rate_open;
@@ -207,7 +230,8 @@ module tb_walk;
       .o_item         (item),
       .i_item_ready   (item_ready),
       .o_event_sent   (event_sent),
-      .o_truncated    (truncated_pulse)
+      .o_truncated    (truncated_pulse),
+      .o_gated        (gated_pulse)
   );
 
   // Grant in the same cycle as the request
@@ -235,6 +259,29 @@ module tb_walk;
     return low + int'($urandom % 32'(high - low + 1));
   endfunction
 
+  // Draw a fine time, often at the ends of its range
+  function automatic logic [FINE_W-1:0] draw_fine();
+    int edges[6] = '{
+        0,
+        1,
+        CROSSING_TIME / 2 - 1,
+        CROSSING_TIME / 2,
+        CROSSING_TIME - 2,
+        CROSSING_TIME - 1
+    };
+    if (random_range(0, 99) < 25) begin
+      return FINE_W'(edges[random_range(0, 5)]);
+    end
+    return FINE_W'($urandom);
+  endfunction
+
+  // Apply the gate rule to one hit
+  function automatic bit gate_passes(gate_t gate, int offset, int fine);
+    int hit_time;
+    hit_time = offset * CROSSING_TIME + fine;
+    return !gate.on || (hit_time >= int'(gate.start) && hit_time < int'(gate.stop));
+  endfunction
+
   // Build the list of one group of a new crossing
   function automatic void make_list(int crossing, int g, int len, ref int entries[$]);
     int row;
@@ -251,7 +298,10 @@ module tb_walk;
         failed++;
       end
       owner_m[g][e] = crossing;
-      rec_m[g][e] = rec_t'({2'(g), 12'(e), 16'($urandom), 32'($urandom)});
+      hit_m[g][e].addr = {2'(g), 11'(e)};
+      hit_m[g][e].hitmap = 8'($urandom);
+      hit_m[g][e].tot = 32'($urandom);
+      hit_m[g][e].fine = draw_fine();
       link_err_m[g][e] = 0;
       link_next_m[g][e] = -1;
       entries.push_back(e);
@@ -280,6 +330,110 @@ module tb_walk;
         link_err_m[g][entries[random_range(0, len-2)]] = 2;
       end
     end
+  endfunction
+
+  // List the hit times of the window of a served event
+  function automatic void window_times(event_c e, ref int times[$]);
+    times = {};
+    for (int k = 0; k < e.window; k++) begin
+      int row;
+      row = (e.first_row + k) % HELD_ROWS;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        int entry;
+        entry = int'(held_m[row][g].list.head);
+        for (int i = 0; i < int'(held_m[row][g].list.count) && entry >= 0; i++) begin
+          times.push_back(k * CROSSING_TIME + int'(hit_m[g][entry].fine));
+          entry = link_next_m[g][entry];
+        end
+      end
+    end
+  endfunction
+
+  // Draw the gate and the header flags of an event
+  // Kinds: 0 the whole range, 1 512 from 768, 2 across a crossing boundary,
+  // 3 past the window, 4 keeping nothing, 5 an end on a hit time, 6 length
+  // 1 or 1,024, 7 anything.
+  function automatic void draw_gate(event_c e);
+    int span;
+    int start;
+    int length;
+    int kind;
+    int times  [$];
+    span = e.window * CROSSING_TIME;
+    start = random_range(0, GATE_START_MAX);
+    length = random_range(GATE_LENGTH_MIN, GATE_LENGTH_MAX);
+    e.gate.on = (random_range(0, 99) < gate_pct);
+    if (e.gate.on) begin
+      kind = random_range(0, GATE_KINDS - 1);
+      if (e.served) begin
+        window_times(e, times);
+      end
+      unique case (kind)
+        0: begin
+          start  = 0;
+          length = GATE_LENGTH_MAX;
+        end
+        1: begin
+          start  = 768;
+          length = 512;
+        end
+        2: begin
+          int boundary;
+          boundary = CROSSING_TIME * random_range(1, (e.window > 1) ? e.window - 1 : 1);
+          start = boundary - random_range(1, CROSSING_TIME / 2);
+          length = random_range(boundary - start + 1, boundary - start + CROSSING_TIME);
+        end
+        3: begin
+          start  = random_range((span > 384) ? span - 384 : 0, (span > 1023) ? 1023 : span - 1);
+          length = random_range(span - start + 1, GATE_LENGTH_MAX);
+        end
+        4: begin
+          if (span <= GATE_START_MAX) begin
+            start = random_range(span, GATE_START_MAX);
+          end else begin
+            start = random_range(0, GATE_START_MAX);
+            for (int tries = 0; tries < 100 && (start inside {times}); tries++) begin
+              start = random_range(0, GATE_START_MAX);
+            end
+            length = 1;
+          end
+        end
+        5: begin
+          if (times.size() != 0) begin
+            int t;
+            int edge_kind;
+            t = times[random_range(0, times.size()-1)];
+            edge_kind = random_range(0, 3);
+            unique case (edge_kind)
+              0: start = t;
+              1: start = (t < GATE_START_MAX) ? t + 1 : t;
+              2: begin
+                start  = (t > 0) ? random_range((t > 400) ? t - 400 : 0, t - 1) : 0;
+                length = (t > start) ? t - start : 1;
+              end
+              default: begin
+                start  = random_range((t > 400) ? t - 400 : 0, t);
+                length = t + 1 - start;
+              end
+            endcase
+          end
+        end
+        6: begin
+          length = (random_range(0, 1) == 0) ? GATE_LENGTH_MIN : GATE_LENGTH_MAX;
+          if (random_range(0, 3) == 0) begin
+            start = GATE_START_MAX;
+          end
+        end
+        default: begin
+        end
+      endcase
+      gate_kind_count[kind]++;
+      gate_on_count++;
+    end
+    e.gate.start = TIME_W'(start);
+    e.gate.stop  = GATE_W'(start + length);
+    e.desc.gate  = e.gate.on;
+    e.desc.send  = 1'($urandom);
   endfunction
 
   // Create the next trigger, served or skipped
@@ -329,6 +483,7 @@ module tb_walk;
     end else begin
       skipped_count++;
     end
+    draw_gate(e);
     desc_q.push_back(e);
     expect_q.push_back(e);
     if (burst_left != 0) begin
@@ -360,6 +515,11 @@ module tb_walk;
     e.desc.l1id = L1ID_W'(created);
     e.desc.window = WIN_W'(window);
     e.desc.lost = LOST_W'($urandom);
+    e.desc.send = 1'b0;
+    e.desc.gate = 1'b0;
+    e.gate.on = 1'b0;
+    e.gate.start = '0;
+    e.gate.stop = GATE_W'(GATE_LENGTH_RESET);
     for (int k = 0; k < window; k++) begin
       row_ref[(e.first_row+k)%HELD_ROWS]++;
       hr_ev_q.push_back(e);
@@ -383,13 +543,22 @@ module tb_walk;
     end
     for (int i = 0; i < n; i++) begin
       logic [63:0] key;
-      key = {2'(k), rec_m[g][entry]};
-      if (e.exp_set.exists(key)) begin
-        e.exp_set[key]++;
+      key = {1'b0, 2'(k), hit_m[g][entry]};
+      if (e.walk_set.exists(key)) begin
+        e.walk_set[key]++;
       end else begin
-        e.exp_set[key] = 1;
+        e.walk_set[key] = 1;
       end
-      e.exp_hits++;
+      if (gate_passes(e.gate, k, int'(hit_m[g][entry].fine))) begin
+        if (e.exp_set.exists(key)) begin
+          e.exp_set[key]++;
+        end else begin
+          e.exp_set[key] = 1;
+        end
+        e.exp_hits++;
+      end else begin
+        e.exp_gated++;
+      end
       if (i == n - 1) begin
         break;
       end
@@ -481,6 +650,52 @@ module tb_walk;
     end
   endtask
 
+  // Check one hit of the walk against its event and gate
+  task automatic check_walk_hit();
+    event_c e;
+    logic [63:0] key;
+    bit keep;
+    int hit_time;
+    e = slot_ev[int'(hit.slot)];
+    if (e == null) begin
+      check(0, $sformatf("walk hit for slot %0d with no walk", hit.slot));
+      return;
+    end
+    walk_hits++;
+    key = {1'b0, hit.offset, hit.hit};
+    if (e.walk_set.exists(key) && e.walk_set[key] != 0) begin
+      e.walk_set[key]--;
+    end else begin
+      check(0, $sformatf(
+            "event %0d walk hit offset %0d addr %0h fine %0d not expected",
+            e.id,
+            hit.offset,
+            hit.hit.addr,
+            hit.hit.fine
+            ));
+    end
+    hit_time = int'(hit.offset) * CROSSING_TIME + int'(hit.hit.fine);
+    keep = gate_passes(e.gate, int'(hit.offset), int'(hit.hit.fine));
+    check(hit.gated == !keep, $sformatf(
+          "event %0d hit at time %0d gated %0b, gate on %0b from %0d to %0d",
+          e.id,
+          hit_time,
+          hit.gated,
+          e.gate.on,
+          e.gate.start,
+          e.gate.stop
+          ));
+    if (!keep) begin
+      walk_gated++;
+    end
+    if (e.gate.on) begin
+      if (hit_time + 1 == int'(e.gate.start)) edge_before++;
+      if (hit_time == int'(e.gate.start)) edge_start++;
+      if (hit_time + 1 == int'(e.gate.stop)) edge_last++;
+      if (hit_time == int'(e.gate.stop)) edge_stop++;
+    end
+  endtask
+
   // Check one event item
   task automatic take_item();
     last_progress = cycle;
@@ -497,7 +712,7 @@ module tb_walk;
       end
       ITEM_HIT: begin
         logic [63:0] key;
-        key = {item.offset, item.rec};
+        key = {1'b0, item.offset, item.hit};
         if (cur_ev == null) begin
           check(0, "hit outside an event");
         end else begin
@@ -506,10 +721,11 @@ module tb_walk;
             cur_ev.exp_set[key]--;
           end else begin
             check(0, $sformatf(
-                  "event %0d unexpected hit offset %0d addr %0h",
+                  "event %0d unexpected hit offset %0d addr %0h fine %0d",
                   cur_ev.id,
                   item.offset,
-                  item.rec.addr
+                  item.hit.addr,
+                  item.hit.fine
                   ));
           end
         end
@@ -524,6 +740,21 @@ module tb_walk;
             missing += int'(cur_ev.exp_set[key]);
           end
           check(missing == 0, $sformatf("event %0d missing %0d hits", cur_ev.id, missing));
+          missing = 0;
+          foreach (cur_ev.walk_set[key]) begin
+            missing += int'(cur_ev.walk_set[key]);
+          end
+          check(missing == 0, $sformatf("event %0d walk missing %0d hits", cur_ev.id, missing));
+          expected_gated += cur_ev.exp_gated;
+          check(gated_pulses >= expected_gated, $sformatf(
+                "event %0d trailer taken with %0d gated pulses, %0d gated hits so far",
+                cur_ev.id,
+                gated_pulses,
+                expected_gated
+                ));
+          if (cur_ev.exp_hits == 0 && cur_ev.exp_gated != 0) begin
+            empty_gated_events++;
+          end
           check(recv_hits == cur_ev.exp_hits, $sformatf(
                 "event %0d got %0d hits, %0d expected", cur_ev.id, recv_hits, cur_ev.exp_hits));
           check(int'(item.trailer.hits) == recv_hits, $sformatf(
@@ -584,9 +815,9 @@ module tb_walk;
         lnk_single[g] <= lnk_stage_valid[g] && lnk_stage_single[g];
         lnk_double[g] <= lnk_stage_valid[g] && lnk_stage_double[g];
         if (rd_valid[g] && rd_grant[g]) begin
-          rd_stage[g] <= rec_m[g][int'(rd_entry[g])];
+          rd_stage[g] <= hit_m[g][int'(rd_entry[g])];
         end else begin
-          rd_stage[g] <= rec_t'(REC_W'({$urandom, $urandom}));
+          rd_stage[g] <= hit_t'(HIT_W'({$urandom, $urandom}));
         end
         rd_late[g] <= rd_stage[g];
         rd_data[g] <= rd_late[g];
@@ -618,26 +849,41 @@ module tb_walk;
         take_message();
       end
 
-      // Event items
+      // Walk hits, then event items
+      if (hit_valid) begin
+        check_walk_hit();
+      end
+      if (gated_pulse) begin
+        gated_pulses++;
+        if (stall) begin
+          stalled_gated++;
+        end
+      end
       if (item_valid && item_ready) begin
         take_item();
       end
 
       // Counter and release pulses
       if (served_done) done_pulses++;
-      if (release_valid) release_pulses++;
+      if (release_valid) begin
+        release_pulses++;
+        slot_ev[int'(release_slot)] = null;
+      end
       if (event_sent) sent_pulses++;
       if (truncated_pulse) truncated_pulses++;
 
       // Dispatches in order
       if (wd_valid && wd_ready) begin
-        void'(wd_q.pop_front());
+        check(slot_ev[dispatch_slot] == null, $sformatf("walk into busy slot %0d", dispatch_slot));
+        slot_ev[dispatch_slot] = wd_q.pop_front();
+        dispatch_slot = (dispatch_slot + 1) % NUM_WALKS;
       end
       if (!wd_valid || wd_ready) begin
         if (wd_q.size() != 0 && (rate_mode || random_range(0, 99) < 50)) begin
           wd_valid <= 1'b1;
           wd.first_row <= HELD_W'(wd_q[0].first_row);
           wd.window <= WIN_W'(wd_q[0].window);
+          wd.gate <= wd_q[0].gate;
         end else begin
           wd_valid <= 1'b0;
         end
@@ -750,6 +996,36 @@ module tb_walk;
     check(truncated_pulses == truncated_count, $sformatf(
           "truncated pulses %0d, %0d expected", truncated_pulses, truncated_count));
     check(!wmsg_valid, "walk messages left over");
+    check(gated_pulses == expected_gated, $sformatf(
+          "gated pulses %0d, %0d gated hits expected", gated_pulses, expected_gated));
+    check(walk_gated == expected_gated, $sformatf(
+          "walk flagged %0d hits gated, %0d expected", walk_gated, expected_gated));
+    if (gate_pct > 0 && num_events >= 100) begin
+      for (int k = 0; k < GATE_KINDS; k++) begin
+        check(gate_kind_count[k] > 0, $sformatf("no gate of kind %0d was drawn", k));
+      end
+      check(walk_gated > 0 && walk_gated < walk_hits, "gate never split the hits");
+      check(empty_gated_events > 0, "no event had every hit gated");
+      check(edge_before > 0 && edge_start > 0 && edge_last > 0 && edge_stop > 0, $sformatf(
+            "gate ends not reached: %0d before, %0d at start, %0d last, %0d at stop",
+            edge_before,
+            edge_start,
+            edge_last,
+            edge_stop
+            ));
+      if (stall_cycles > 0) begin
+        check(stalled_gated > 0, "no gated hit was dropped with the sink stalled");
+      end
+    end
+    $display("tb_walk: %0d events with the gate on, kinds %0d %0d %0d %0d %0d %0d %0d %0d",
+             gate_on_count, gate_kind_count[0], gate_kind_count[1], gate_kind_count[2],
+             gate_kind_count[3], gate_kind_count[4], gate_kind_count[5], gate_kind_count[6],
+             gate_kind_count[7]);
+    $display(
+        "tb_walk: %0d walk hits, %0d gated (%0d with the sink stalled), %0d events with every hit gated",
+        walk_hits, walk_gated, stalled_gated, empty_gated_events);
+    $display("tb_walk: gate ends hit: %0d before start, %0d at start, %0d last, %0d at stop",
+             edge_before, edge_start, edge_last, edge_stop);
     if (double_pct > 0 && max_len >= 2) begin
       check(truncated_count > 0, "no truncated event was produced");
     end
@@ -771,6 +1047,7 @@ module tb_walk;
     if (!$value$plusargs("single_pct=%d", single_pct)) single_pct = 5;
     if (!$value$plusargs("skip_pct=%d", skip_pct)) skip_pct = 20;
     if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 4000;
+    if (!$value$plusargs("gate_pct=%d", gate_pct)) gate_pct = 75;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     rate_mode = (test_name == "rate");
     if (rate_mode) begin
@@ -781,6 +1058,7 @@ module tb_walk;
     end else begin
       $display("tb_walk: %0d events, lists up to %0d, %0d%% double and %0d%% single link errors",
                num_events, max_len, double_pct, single_pct);
+      $display("tb_walk: gate on in %0d%% of events", gate_pct);
     end
 
     passed = 0;
@@ -799,6 +1077,24 @@ module tb_walk;
     rate_reads = 0;
     last_read_cycle = -1;
     min_read_gap = WATCHDOG_CYCLES;
+    dispatch_slot = 0;
+    for (int s = 0; s < NUM_WALKS; s++) begin
+      slot_ev[s] = null;
+    end
+    for (int k = 0; k < GATE_KINDS; k++) begin
+      gate_kind_count[k] = 0;
+    end
+    gate_on_count = 0;
+    walk_hits = 0;
+    walk_gated = 0;
+    gated_pulses = 0;
+    stalled_gated = 0;
+    expected_gated = 0;
+    empty_gated_events = 0;
+    edge_before = 0;
+    edge_start = 0;
+    edge_last = 0;
+    edge_stop = 0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       alloc_ptr[g] = 0;
       for (int e = 0; e < TB_ENTRIES; e++) begin
