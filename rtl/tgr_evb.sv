@@ -340,6 +340,11 @@ module tgr_evb
                    drop_gated |-> (state_r == ST_HITS) && buf_valid[slot_r] && !out_push)
   else $error("tgr_evb: gated hit dropped outside the hit state");
 
+  a_gated_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_HITS) && buf_valid[slot_r] && buf_head[slot_r].gated |-> drop_gated)
+  else $error("tgr_evb: gated hit held at the head of its buffer");
+
   a_gated_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gated |-> state_r == ST_HITS)
   else $error("tgr_evb: gated pulse outside the hit state");

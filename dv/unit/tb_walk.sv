@@ -160,6 +160,7 @@ module tb_walk;
   int walk_gated;
   int gated_pulses;
   int stalled_gated;
+  bit output_full_before;
   int expected_gated;
   int empty_gated_events;
   int edge_before;
@@ -853,12 +854,16 @@ module tb_walk;
       if (hit_valid) begin
         check_walk_hit();
       end
+      // Count gated drops made while the output buffer of the builder was full
+      // The pulse follows its drop by one cycle, and the probe reads the
+      // buffer state of the cycle before this edge.
       if (gated_pulse) begin
         gated_pulses++;
-        if (stall) begin
+        if (output_full_before) begin
           stalled_gated++;
         end
       end
+      output_full_before = !u_evb.out_ready;
       if (item_valid && item_ready) begin
         take_item();
       end
@@ -1014,7 +1019,7 @@ module tb_walk;
             edge_stop
             ));
       if (stall_cycles > 0) begin
-        check(stalled_gated > 0, "no gated hit was dropped with the sink stalled");
+        check(stalled_gated > 0, "no gated hit was dropped with the output buffer full");
       end
     end
     $display("tb_walk: %0d events with the gate on, kinds %0d %0d %0d %0d %0d %0d %0d %0d",
@@ -1022,7 +1027,7 @@ module tb_walk;
              gate_kind_count[3], gate_kind_count[4], gate_kind_count[5], gate_kind_count[6],
              gate_kind_count[7]);
     $display(
-        "tb_walk: %0d walk hits, %0d gated (%0d with the sink stalled), %0d events with every hit gated",
+        "tb_walk: %0d walk hits, %0d gated (%0d with the output buffer full), %0d events with every hit gated",
         walk_hits, walk_gated, stalled_gated, empty_gated_events);
     $display("tb_walk: gate ends hit: %0d before start, %0d at start, %0d last, %0d at stop",
              edge_before, edge_start, edge_last, edge_stop);
@@ -1089,6 +1094,7 @@ module tb_walk;
     walk_gated = 0;
     gated_pulses = 0;
     stalled_gated = 0;
+    output_full_before = 1'b0;
     expected_gated = 0;
     empty_gated_events = 0;
     edge_before = 0;
