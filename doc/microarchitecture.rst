@@ -497,6 +497,8 @@ o_release_valid, o_release_slot   out   slot released
 o_item_valid, o_item;             o/i   event items
 i_item_ready
 o_event_sent, o_truncated         out   counter pulses
+o_gated                           out   a gated hit was dropped (counter
+                                        pulse)
 ================================  ====  ======================================
 
 tgr_enc
@@ -573,6 +575,82 @@ i_prbs_active, i_raw_active
 o_svc_valid, o_svc; i_svc_ready   o/i   service frames
 i_block_tick                      in    lane block taken
 ================================  ====  ======================================
+
+Fine time and time gate
+-----------------------
+
+The fine time rides with the hit from the port to the coder, and the
+settings ride with the trigger from its strobe to the coder. No unit looks
+up a setting that may have changed since its trigger's strobe.
+
+Record path
+~~~~~~~~~~~
+
+``tgr_ingress`` carries the 70-bit ``rec_t`` through its skid buffers and
+the arbiter. The judging stage converts the stamp to ``seq`` as before and
+pushes a ``hit_t`` (``{addr, hitmap, tot, fine}``, 61 bits) into the group
+stream, so the stamp ends there. ``tgr_alloc`` writes the ``hit_t``
+zero-extended into the 64-bit bank word and returns it on its read port.
+An entry sits in the sublist of its crossing, and the walk knows the
+crossing offset of every chain from the held row it walks, so the stamp
+is not needed after the ingress. The hit buffer, its banks and macros, the
+lists and the walks are those of release 1.0.
+
+Settings
+~~~~~~~~
+
+``tgr_csr`` holds FINE_CTRL, GATE_START and GATE_LENGTH in three voted
+copies like the rest of the programmed configuration and passes them on
+``config_t.fine``. ``tgr_trig`` keeps the active copies beside the active
+LATENCY and WINDOW, also in three voted copies, and loads them at the core
+reset and on every BCR strobe. It computes the end of the gate
+(``stop = start + length``, 11 bits) once, when a trigger takes the active
+copies, so no later unit adds.
+
+Each trigger entering the trigger queue stores its ``gate_t`` and its SEND
+flag, and each trigger entering the skip queue stores its two flags. The
+walk dispatch carries the ``gate_t`` to ``tgr_walk``, and the event
+descriptor carries ``send`` and ``gate`` to ``tgr_evb`` and, in the header
+item, to ``tgr_enc``. Each event is therefore built with the settings of its
+own strobe, whatever the active copies hold by the time it is walked or
+coded.
+
+Gate
+~~~~
+
+The gate sits in ``tgr_walk``. Each walk slot keeps the ``gate_t`` of its
+descriptor from dispatch to release. The walk merges the hits of its four
+group engines into one register (``hit_r``) that drives ``o_hit``. The 11-bit
+window test runs on the head of every engine in parallel with the merge
+select, against the gate of the head's slot, and its result is stored in
+``hit_r`` as ``walk_hit_t.gated``. The compare therefore adds no stage and
+the walk still passes one hit a cycle.
+
+A gated hit is a hit like any other for the walk and its credits. It is
+pushed into its slot buffer in ``tgr_evb``, and when it reaches the head of
+the buffer of the event being built, ``tgr_evb`` pops it in that cycle
+without an item for the coder and without waiting for the coder's ready.
+The pop returns the credit as for a sent hit, the trailer's hit count does
+not include it, and ``o_gated`` pulses one cycle later into the counter
+increments of ``tgr_csr``. A run of gated hits costs one cycle per hit and
+never waits for the lane, so a gated event ends as soon as its walk does.
+
+Coder
+~~~~~
+
+``tgr_enc`` takes SEND from each header item as it enters the code stage
+and holds it for the hits of that event. It writes ``P[52]`` and ``P[53]``
+of the header from the descriptor. The fine time is placed in front of the
+tree code, so the assemble stage keeps its single shift by a stored length.
+
+A hit code of up to 64 bits goes to the packer in one piece, as in release
+1.0. A longer code (65 to 69 bits, the fine time with seven or eight hit
+pixels) goes in two pieces on two cycles: the first 64 bits, then the tail,
+which the assemble stage moves up by a fixed shift of 64. The packer itself
+takes at most 64 bits a cycle into its 128-bit accumulator, so its path is
+unchanged. The longest code therefore takes two cycles at every bit position
+and every other code one, against about 30 cycles per hit that the lane
+carries.
 
 Storage
 -------
