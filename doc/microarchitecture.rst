@@ -649,8 +649,8 @@ pixels) goes in two pieces on two cycles: the first 64 bits, then the tail,
 which the assemble stage moves up by a fixed shift of 64. The packer itself
 takes at most 64 bits a cycle into its 128-bit accumulator, so its path is
 unchanged. The longest code therefore takes two cycles at every bit position
-and every other code one, against about 30 cycles per hit that the lane
-carries.
+and every other code one, while the lane needs about five cycles for a hit
+of the fine-time format (0.81 blocks of six cycles).
 
 Storage
 -------
