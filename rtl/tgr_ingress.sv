@@ -385,10 +385,23 @@ module tgr_ingress
   // Assertions
 `ifndef SYNTHESIS
   logic [NUM_GROUPS-1:0] steer_hold;
+  logic [NUM_GROUPS-1:0] steer_granted;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       steer_hold[g] = steer_valid_r[g] && (steer_item_r[g].seq == i_close_seq);
+    end
+  end
+
+  // Find a granted port whose item is the steered one
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      steer_granted[g] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (grant[p] && (port_item[p] == steer_item_nxt[g])) begin
+          steer_granted[g] = 1'b1;
+        end
+      end
     end
   end
 
@@ -435,6 +448,15 @@ module tgr_ingress
     a_steer_able :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) steer_valid_nxt[g] |-> able[g])
     else $error("tgr_ingress: record steered to a group that cannot take it");
+
+    a_steer_item :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) steer_valid_nxt[g] |-> steer_granted[g])
+    else $error("tgr_ingress: steered item is not the item of a granted port");
+
+    a_close_no_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_stream_valid[g] && o_stream_item[g].is_close |-> o_stream_item[g].hit == '0)
+    else $error("tgr_ingress: close marker carries a hit");
 
     for (genvar h = g + 1; h < NUM_GROUPS; h++) begin : g_rank
       a_rank_distinct :

@@ -99,11 +99,15 @@ module tgr_ingress_port
   assign o_cg_ready = i_rst_n && (!capture_valid_r || (occupancy_r != OCC_FULL));
 
   // Build skid entry
+  // The stamp is not carried past the judgement.
   always_comb begin
-    push_item          = '0;
-    push_item.is_close = 1'b0;
-    push_item.seq      = capture_judged_r ? capture_seq_r : judge_seq;
-    push_item.rec      = capture_rec_r;
+    push_item            = '0;
+    push_item.is_close   = 1'b0;
+    push_item.seq        = capture_judged_r ? capture_seq_r : judge_seq;
+    push_item.hit.addr   = capture_rec_r.addr;
+    push_item.hit.hitmap = capture_rec_r.hitmap;
+    push_item.hit.tot    = capture_rec_r.tot;
+    push_item.hit.fine   = capture_rec_r.fine;
   end
 
   // Load or hold the capture register
@@ -227,6 +231,54 @@ module tgr_ingress_port
       o_item
   ))
   else $error("tgr_ingress_port: skid head changed while waiting");
+
+  // Follow every record from its handshake to the skid head
+  localparam int TRACK_DEPTH = SKID_DEPTH + 1;
+  localparam int TRACK_W = $clog2(TRACK_DEPTH + 1);
+
+  hit_t taken_hit;
+  hit_t track_hit_r[TRACK_DEPTH];
+  hit_t track_hit_nxt[TRACK_DEPTH];
+  logic [TRACK_W-1:0] track_count_r;
+  logic [TRACK_W-1:0] track_count_nxt;
+
+  assign taken_hit = {i_cg_record.addr, i_cg_record.hitmap, i_cg_record.tot, i_cg_record.fine};
+
+  always_comb begin
+    track_hit_nxt   = track_hit_r;
+    track_count_nxt = track_count_r;
+    if (late) begin
+      track_count_nxt = track_count_nxt - 1'b1;
+    end
+    if (i_pop) begin
+      for (int i = 0; i < TRACK_DEPTH - 1; i++) begin
+        track_hit_nxt[i] = track_hit_nxt[i+1];
+      end
+      track_count_nxt = track_count_nxt - 1'b1;
+    end
+    if (take && (track_count_nxt < TRACK_W'(TRACK_DEPTH))) begin
+      track_hit_nxt[track_count_nxt] = taken_hit;
+      track_count_nxt = track_count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_count_r <= '0;
+    end else begin
+      track_count_r <= track_count_nxt;
+    end
+    track_hit_r <= track_hit_nxt;
+  end
+
+  a_track_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   track_count_r == TRACK_W'(occupancy_r) + TRACK_W'(capture_valid_r))
+  else $error("tgr_ingress_port: records held disagree with the records taken");
+
+  a_head_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_item.hit == track_hit_r[0])
+  else $error("tgr_ingress_port: skid head hit differs from the fields of its record");
 `endif
 
 endmodule
