@@ -28,7 +28,7 @@ module tgr_alloc
     input  logic                       i_rd_valid    [NUM_GROUPS],
     input  logic         [ENTRY_W-1:0] i_rd_entry    [NUM_GROUPS],
     output logic                       o_rd_grant    [NUM_GROUPS],
-    output rec_t                       o_rd_data     [NUM_GROUPS],
+    output hit_t                       o_rd_data     [NUM_GROUPS],
     output logic                       o_drop        [NUM_GROUPS],
     output logic         [COUNT_W-1:0] o_leak        [NUM_GROUPS],
     output logic                       o_flist_error

@@ -28,7 +28,7 @@ module tgr_alloc_group
     input  logic                       i_rd_valid,
     input  logic         [ENTRY_W-1:0] i_rd_entry,
     output logic                       o_rd_grant,
-    output rec_t                       o_rd_data,
+    output hit_t                       o_rd_data,
     output logic                       o_drop,
     output logic         [COUNT_W-1:0] o_leak,
     output logic                       o_flist_error
@@ -41,6 +41,11 @@ module tgr_alloc_group
   localparam logic [POOL_COUNT_W-1:0] POOL_FULL = POOL_COUNT_W'(POOL_DEPTH);
   localparam logic [COUNT_W-1:0] ONE_ENTRY = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] TWO_ENTRIES = COUNT_W'(2);
+
+  // Check that a hit fits the bank word
+  if (HIT_W > BANK_DATA_W) begin : g_width_check
+    $error("tgr_alloc_group: hit wider than the bank word");
+  end
 
   // Fresh pointer
   logic [COUNT_W-1:0] fresh_r;
@@ -139,12 +144,12 @@ module tgr_alloc_group
   // Bank request registers
   logic write_valid_r;
   logic [ENTRY_W-1:0] write_entry_r;
-  logic [REC_W-1:0] write_data_r;
+  hit_t write_data_r;
   logic read_valid_r;
   logic [ENTRY_W-1:0] read_entry_r;
   logic [BANK_W-1:0] rd_bank_r;
   logic read_done_r;
-  rec_t rd_data_r;
+  hit_t rd_data_r;
 
   // Bank ports
   logic [NUM_BANKS-1:0] bank_write;
@@ -229,11 +234,11 @@ module tgr_alloc_group
   end
 
   assign next_reads = {1'b0, read_second_nxt};
-  assign count_now = next_sat >= 3'd2 + 3'(next_reads);
+  assign count_now  = next_sat >= 3'd2 + 3'(next_reads);
   assign count_more = next_sat >= 3'd3 + 3'(next_reads);
-  assign room_same = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH);
-  assign room_less = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH + 1);
-  assign room_more = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH - 1);
+  assign room_same  = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH);
+  assign room_less  = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH + 1);
+  assign room_more  = room_base < (POOL_COUNT_W + 1)'(POOL_DEPTH - 1);
 
   always_comb begin
     if (cut_wait_nxt) begin
@@ -408,7 +413,7 @@ module tgr_alloc_group
   // Register bank requests
   // Every macro pin is driven from these flops rather than from the ports,
   // which keeps the conflict check and the port timing off the macro pins.
-  // The read data is registered too, so a read returns its record three
+  // The read data is registered too, so a read returns its hit three
   // cycles after its grant.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,7 +434,7 @@ module tgr_alloc_group
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       write_entry_r <= alloc_entry;
-      write_data_r  <= i_stream_item.rec;
+      write_data_r  <= i_stream_item.hit;
     end
     if (rd_grant) begin
       read_entry_r <= i_rd_entry;
@@ -462,12 +467,12 @@ module tgr_alloc_group
   end
 
   // Register read data
-  // The record leaves the unit from a flop because the macro output, after
+  // The hit leaves the unit from a flop because the macro output, after
   // the clock insertion delay and the bank select, leaves too little of the
   // cycle for the output budget.
   always_ff @(posedge i_clk) begin
     if (read_done_r) begin
-      rd_data_r <= rec_t'(bank_rdata[rd_bank_r][REC_W-1:0]);
+      rd_data_r <= hit_t'(bank_rdata[rd_bank_r][HIT_W-1:0]);
     end
   end
 
@@ -646,7 +651,7 @@ module tgr_alloc_group
       alloc |=> write_valid_r && (write_entry_r == $past(
       alloc_entry
   )) && (write_data_r == $past(
-      i_stream_item.rec
+      i_stream_item.hit
   )))
   else $error("tgr_alloc_group: allocation not written in the next cycle");
 
@@ -668,6 +673,44 @@ module tgr_alloc_group
   a_stage_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> $past(rd_grant))
   else $error("tgr_alloc_group: bank read without a grant");
+
+  // Keep the hit written to every entry since the reset
+  hit_t shadow_hit[GROUP_ENTRIES];
+  logic [GROUP_ENTRIES-1:0] shadow_written;
+  logic read_known_r;
+  hit_t read_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_written <= '0;
+      read_known_r   <= 1'b0;
+    end else begin
+      if (write_valid_r) begin
+        shadow_written[write_entry_r] <= 1'b1;
+      end
+      read_known_r <= read_valid_r && shadow_written[read_entry_r];
+    end
+    if (write_valid_r) begin
+      shadow_hit[write_entry_r] <= write_data_r;
+    end
+    read_hit_r <= shadow_hit[read_entry_r];
+  end
+
+  a_word_high_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid_r |-> bank_wdata[BANK_DATA_W-1:HIT_W] == '0)
+  else $error("tgr_alloc_group: bank word bits above the hit not zero");
+
+  a_read_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_known_r |-> bank_rdata[rd_bank_r] == BANK_DATA_W'(read_hit_r))
+  else $error("tgr_alloc_group: bank word read differs from the hit written");
+
+  a_read_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_known_r |=> o_rd_data == $past(
+      read_hit_r
+  ))
+  else $error("tgr_alloc_group: read data differs from the hit written");
 
   a_refuse_conflict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
