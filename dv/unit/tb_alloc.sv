@@ -14,6 +14,9 @@ module tb_alloc;
   localparam int STREAM_CYCLES = 1500;
   localparam int STREAM_RETURN_CYCLES = 1000;
   localparam int CONTENTION_CYCLES = 400;
+  localparam int WORD_W = 64;
+  localparam int FINE_VALUES = 1 << FINE_W;
+  localparam int FINE_TOP = FINE_VALUES - 1;
 
   // Entry states kept by the testbench
   localparam int ST_FRESH = 0;
@@ -54,7 +57,7 @@ module tb_alloc;
   logic rd_valid[G];
   logic [ENTRY_W-1:0] rd_entry[G];
   logic rd_grant[G];
-  rec_t rd_data[G];
+  hit_t rd_data[G];
   logic drop[G];
   logic [COUNT_W-1:0] leak[G];
   logic flist_error;
@@ -96,6 +99,17 @@ module tb_alloc;
     forever #5 clk = ~clk;
   end
 
+  // Bank write port of every group
+  logic probe_write[G];
+  logic [ENTRY_W-1:0] probe_entry[G];
+  logic [WORD_W-1:0] probe_word[G];
+
+  for (genvar g = 0; g < G; g++) begin : g_probe
+    assign probe_write[g] = u_dut.g_group[g].u_group.write_valid_r;
+    assign probe_entry[g] = u_dut.g_group[g].u_group.write_entry_r;
+    assign probe_word[g]  = u_dut.g_group[g].u_group.bank_wdata;
+  end
+
   // Stimulus knobs
   int record_pct;
   int close_pct;
@@ -108,6 +122,9 @@ module tb_alloc;
   int keep_target[G];
   int walk_pct;
   bit walk_first[G];
+
+  // Record behind the offered stream item
+  rec_t offer_rec[G];
 
   // Reference state per group
   int state[G][ENTRIES];
@@ -192,6 +209,10 @@ module tb_alloc;
   int measure_cycles[G];
   int measure_allocs[G];
   int most_in_flight[G];
+  int words_fine_low;
+  int words_fine_high;
+  int reads_fine_low;
+  int reads_fine_high;
 
   // Record one test result
   task automatic finish_test(input string name);
@@ -217,11 +238,46 @@ module tb_alloc;
     return entry % NUM_BANKS;
   endfunction
 
+  // Draw a record, with the two ends of the fine-time range more often
   function automatic rec_t random_record();
-    logic [63:0] bits;
-    bits = {$urandom, $urandom};
-    return rec_t'(bits[REC_W-1:0]);
+    logic [95:0] bits;
+    rec_t record;
+    int pick;
+    bits   = {$urandom, $urandom, $urandom};
+    record = rec_t'(bits[REC_W-1:0]);
+    pick   = int'($urandom % 8);
+    unique case (pick)
+      0: record.fine = '0;
+      1: record.fine = FINE_W'(FINE_TOP);
+      default: record.fine = FINE_W'($urandom % FINE_VALUES);
+    endcase
+    return record;
   endfunction
+
+  // Build the stream hit of a record, without its stamp
+  function automatic hit_t hit_of(input rec_t record);
+    hit_t hit;
+    hit.addr   = record.addr;
+    hit.hitmap = record.hitmap;
+    hit.tot    = record.tot;
+    hit.fine   = record.fine;
+    return hit;
+  endfunction
+
+  // Compare a hit with the fields of its record
+  function automatic bit hit_matches(input hit_t hit, input rec_t record);
+    return (hit.addr == record.addr) && (hit.hitmap == record.hitmap) &&
+        (hit.tot == record.tot) && (hit.fine == record.fine);
+  endfunction
+
+  // Require both ends of the fine-time range
+  task automatic report_fine(input int low, input int high, input string what);
+    $display("tb_alloc: %0d hits with fine time 0 and %0d with fine time %0d %s", low, high,
+             FINE_TOP, what);
+    if ((low == 0) || (high == 0)) begin
+      report(0, $sformatf("fine times 0 and %0d not both %s", FINE_TOP, what));
+    end
+  endtask
 
   // Find an entry in a queue
   function automatic int find_in(ref int items[$], input int entry);
@@ -267,7 +323,8 @@ module tb_alloc;
       stream_valid[g] = 1'b1;
       stream_item[g].is_close = (($urandom % 100) < close_pct);
       stream_item[g].seq = SEQ_W'($urandom);
-      stream_item[g].rec = random_record();
+      offer_rec[g] = random_record();
+      stream_item[g].hit = hit_of(offer_rec[g]);
     end
 
     // Offer a returned list
@@ -572,11 +629,32 @@ module tb_alloc;
 
     check_op(g);
 
+    // Check the bank word written for the operation above
+    if (probe_write[g]) begin
+      rec_t record;
+      record = stored[g][probe_entry[g]];
+      if (probe_word[g] != {(WORD_W - HIT_W)'(0), record.addr, record.hitmap, record.tot, record.fine})
+      begin
+        report(g, $sformatf(
+               "entry %0d bank word %h, record %h", probe_entry[g], probe_word[g], record));
+      end
+      words_fine_low += int'(record.fine == '0);
+      words_fine_high += int'(record.fine == FINE_W'(FINE_TOP));
+    end
+
     // Check walk read data
     if (rd_due[g]) begin
-      if (rd_data[g] != rd_expected[g]) begin
-        report(g, $sformatf("read data %h, expected %h", rd_data[g], rd_expected[g]));
+      if (!hit_matches(rd_data[g], rd_expected[g])) begin
+        report(g, $sformatf(
+               "read data %h, fine time %0d, expected record %h, fine time %0d",
+               rd_data[g],
+               rd_data[g].fine,
+               rd_expected[g],
+               rd_expected[g].fine
+               ));
       end
+      reads_fine_low += int'(rd_expected[g].fine == '0);
+      reads_fine_high += int'(rd_expected[g].fine == FINE_W'(FINE_TOP));
     end
 
     // Advance the read granted last cycle
@@ -655,7 +733,7 @@ module tb_alloc;
     end else if (stream_taken) begin
       exp_close[g].push_back(stream_item[g].is_close);
       exp_seq[g].push_back(int'(stream_item[g].seq));
-      exp_rec[g].push_back(stream_item[g].rec);
+      exp_rec[g].push_back(offer_rec[g]);
       exp_rd_valid[g].push_back(rd_valid[g]);
       exp_rd_bank[g].push_back(bank_of(int'(rd_entry[g])));
       exp_rd_grant[g].push_back(rd_grant[g]);
@@ -825,6 +903,7 @@ module tb_alloc;
       stream_valid[g] = 1'b0;
       stream_done[g] = 1'b0;
       stream_item[g] = '0;
+      offer_rec[g] = '0;
       spl_valid[g] = 1'b0;
       spl_list[g] = '0;
       rd_valid[g] = 1'b0;
@@ -924,6 +1003,7 @@ module tb_alloc;
                "%0d records taken in %0d cycles", stream_records[g], STREAM_RETURN_CYCLES));
       end
     end
+    report_fine(words_fine_low, words_fine_high, "written");
     finish_test("stream");
   endtask
 
@@ -1023,6 +1103,8 @@ module tb_alloc;
         report(g, "no late follow");
       end
     end
+    report_fine(reads_fine_low, reads_fine_high, "read back");
+    report_fine(words_fine_low, words_fine_high, "written");
     finish_test("random");
 
     // Force a cut on every group
@@ -1194,6 +1276,10 @@ module tb_alloc;
     end
     $display("tb_alloc: %0d groups of %0d entries", G, ENTRIES);
     stream_on = 1'b0;
+    words_fine_low = 0;
+    words_fine_high = 0;
+    reads_fine_low = 0;
+    reads_fine_high = 0;
     apply_reset();
 
     if ($value$plusargs("test=%s", test_name) && (test_name == "stream")) begin

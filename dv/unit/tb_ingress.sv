@@ -22,10 +22,13 @@ module tb_ingress;
   localparam int FULL_UNTIL = 25000;
   localparam int CLOSE_STALL_PERIOD = 700;
   localparam int CLOSE_STALL_CYCLES = 90;
+  localparam int FINE_VALUES = 1 << FINE_W;
+  localparam int FINE_TOP = FINE_VALUES - 1;
 
   // Check categories
   typedef enum int {
     CHK_IDENTITY,
+    CHK_HIT,
     CHK_SEQ,
     CHK_ORDER,
     CHK_FREE,
@@ -42,6 +45,7 @@ module tb_ingress;
 
   string check_name[CHK_COUNT] = '{
       "record delivered once and not late",
+      "hit fields and fine time of delivered records",
       "crossing seq of delivered records",
       "no record after its close marker",
       "records only to groups with free entries",
@@ -51,7 +55,7 @@ module tb_ingress;
       "port ready around reset",
       "at most four grants a cycle",
       "stream head stable while stalled",
-      "coverage of epochs, drops and closes",
+      "coverage of epochs, drops, closes and fine times",
       "four stream items a cycle with free groups"
   };
   int check_errors[CHK_COUNT];
@@ -120,6 +124,7 @@ module tb_ingress;
   int next_close;
 
   // Record expectations, indexed by record id
+  rec_t exp_rec[$];
   bit exp_late[$];
   int exp_seq[$];
   int exp_era[$];
@@ -164,6 +169,7 @@ module tb_ingress;
   int burst_popped;
   int popped_now;
   int full_kept;
+  int fine_seen[FINE_VALUES];
   int passed;
   int failed;
 
@@ -297,6 +303,17 @@ module tb_ingress;
     return bcid_history[((x_seq-age)%RING+RING)%RING];
   endfunction
 
+  // Draw a fine time, the two ends of the range more often
+  function automatic logic [FINE_W-1:0] draw_fine();
+    int pick;
+    pick = int'($urandom % 8);
+    unique case (pick)
+      0: return '0;
+      1: return FINE_W'(FINE_TOP);
+      default: return FINE_W'($urandom % FINE_VALUES);
+    endcase
+  endfunction
+
   // Drive inputs for one cycle
   task automatic drive();
     int phase;
@@ -329,6 +346,8 @@ module tb_ingress;
         offer_rec[p].hitmap = PIXELS'($urandom);
         offer_rec[p].tot = (PIXELS * TOT_W)'(exp_late.size());
         offer_rec[p].stamp = BCID_W'(draw_stamp());
+        offer_rec[p].fine = draw_fine();
+        exp_rec.push_back(offer_rec[p]);
         exp_late.push_back(1'b0);
         exp_seq.push_back(0);
         exp_era.push_back(era);
@@ -388,14 +407,32 @@ module tb_ingress;
 
   // Check one popped record
   task automatic check_record(input int g, input stream_item_t item);
-    int id;
-    int item_seq;
-    id = int'(item.rec.tot);
+    int   id;
+    int   item_seq;
+    rec_t record;
+    id = int'(item.hit.tot);
     item_seq = int'(item.seq);
     if (id >= exp_late.size()) begin
       report(CHK_IDENTITY, $sformatf("group %0d delivered unknown record %0d", g, id));
       return;
     end
+    record = exp_rec[id];
+    if (item.hit.fine != record.fine) begin
+      report(CHK_HIT, $sformatf(
+             "record %0d fine time %0d, expected %0d", id, item.hit.fine, record.fine));
+    end
+    if ((item.hit.addr != record.addr) || (item.hit.hitmap != record.hitmap) ||
+        (item.hit.tot != record.tot)) begin
+      report(CHK_HIT, $sformatf(
+             "record %0d hit %h, expected address %h, hitmap %h, ToT %h",
+             id,
+             item.hit,
+             record.addr,
+             record.hitmap,
+             record.tot
+             ));
+    end
+    fine_seen[int'(item.hit.fine)]++;
     if (exp_seen[id]) begin
       report(CHK_IDENTITY, $sformatf("record %0d delivered twice", id));
     end
@@ -435,7 +472,7 @@ module tb_ingress;
       if (stream_valid[g] && stream_ready[g]) begin
         popped_now++;
         if (stream_item[g].is_close) begin
-          if (stream_item[g].rec != '0) begin
+          if (stream_item[g].hit != '0) begin
             report(CHK_CLOSE, $sformatf("group %0d close marker carries a record", g));
           end
           if (expect_close[g].size() == 0) begin
@@ -666,6 +703,16 @@ module tb_ingress;
     if (model_late == 0) report(CHK_COVER, "no late record");
     if (closes_taken == 0) report(CHK_COVER, "no close taken");
     if (closes_paired == 0) report(CHK_COVER, "no close taken in the cycle after another");
+    begin
+      int missing;
+      missing = 0;
+      for (int f = 0; f < FINE_VALUES; f++) begin
+        if (fine_seen[f] == 0) begin
+          missing++;
+        end
+      end
+      if (missing != 0) report(CHK_COVER, $sformatf("%0d fine times never delivered", missing));
+    end
 
     $display("tb_ingress: %0d taken, %0d delivered, %0d late, %0d no-free, %0d closes", taken,
              delivered, model_late, seen_nofree, closes_taken);
@@ -676,6 +723,8 @@ module tb_ingress;
     $display("tb_ingress: %0d items popped in %0d burst cycles", burst_popped, burst_cycles);
     $display("tb_ingress: %0d kept in an older epoch, %0d kept in a full epoch", epoch1_kept,
              full_kept);
+    $display("tb_ingress: %0d delivered with fine time 0, %0d with fine time %0d", fine_seen[0],
+             fine_seen[FINE_TOP], FINE_TOP);
     passed = 0;
     failed = 0;
     for (int c = 0; c < CHK_COUNT; c++) begin
