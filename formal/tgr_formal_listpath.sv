@@ -107,7 +107,7 @@ module tgr_formal_listpath
   logic                                                           a_rd_valid         [NUM_GROUPS];
   logic         [   ENTRY_W-1:0]                                  a_rd_entry         [NUM_GROUPS];
   logic                                                           a_rd_grant         [NUM_GROUPS];
-  rec_t                                                           rd_data            [NUM_GROUPS];
+  hit_t                                                           rd_data            [NUM_GROUPS];
   logic                                                           drop               [NUM_GROUPS];
   logic         [   COUNT_W-1:0]                                  alloc_leak         [NUM_GROUPS];
   logic                                                           flist_error;
@@ -193,7 +193,7 @@ module tgr_formal_listpath
     always_comb begin
       offer.is_close = i_rec_close[g] && (marks_pending_r[g] != '0);
       offer.seq      = offer.is_close ? mark_seq_r[g] : i_rec_seq[g];
-      offer.rec      = '0;
+      offer.hit      = '0;
     end
 
     assign stream_valid[g] = hold_r[g] || i_rec_valid[g];

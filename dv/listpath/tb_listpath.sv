@@ -12,6 +12,7 @@ module tb_listpath;
   localparam int MAX_REPORTS = 40;
   localparam int BANK_LOSS_PERCENT = 5;
   localparam int NO_ENTRY = -1;
+  localparam int FINE_STEP = 167;
 
   typedef struct packed {
     stream_item_t item;
@@ -28,7 +29,7 @@ module tb_listpath;
     int   position;
     int   total;
     logic cancelled;
-    rec_t record;
+    hit_t hit;
   } tb_step_t;
 
   logic clk;
@@ -58,7 +59,7 @@ module tb_listpath;
   logic rd_valid[G];
   logic [ENTRY_W-1:0] rd_entry[G];
   logic rd_grant[G];
-  rec_t rd_data[G];
+  hit_t rd_data[G];
   logic drop[G];
   logic [COUNT_W-1:0] alloc_leak[G];
   logic flist_error;
@@ -257,7 +258,7 @@ module tb_listpath;
   int row_walks[HELD_ROWS];
   list_t pend[G][$];
   int mnext[G][ENTRIES];
-  rec_t entry_rec[G][ENTRIES];
+  hit_t entry_hit[G][ENTRIES];
   bit live[G][ENTRIES];
   bit lost[G][ENTRIES];
   bit tag_of[G][ENTRIES];
@@ -480,7 +481,7 @@ module tb_listpath;
       end
       for (int e = 0; e < ENTRIES; e++) begin
         mnext[g][e] = 0;
-        entry_rec[g][e] = '0;
+        entry_hit[g][e] = '0;
         live[g][e] = 1'b0;
         lost[g][e] = 1'b0;
         tag_of[g][e] = 1'b0;
@@ -525,10 +526,11 @@ module tb_listpath;
     it = '0;
     it.item.is_close = 1'b0;
     it.item.seq = SEQ_W'(x % RING_SLOTS);
-    it.item.rec.addr = ADDR_W'($urandom);
-    it.item.rec.hitmap = PIXELS'($urandom);
-    it.item.rec.tot = (PIXELS * TOT_W)'(rec_id);
-    it.item.rec.stamp = BCID_W'(x);
+    it.item.hit.addr = ADDR_W'($urandom);
+    it.item.hit.hitmap = PIXELS'($urandom);
+    it.item.hit.tot = (PIXELS * TOT_W)'(rec_id);
+    // Step the fine time through all values
+    it.item.hit.fine = FINE_W'(rec_id * FINE_STEP);
     it.expect_entry = NO_ENTRY;
     rec_id++;
     return it;
@@ -880,7 +882,7 @@ module tb_listpath;
                      ));
             end
             live[g][e] = 1'b1;
-            entry_rec[g][e] = it.item.rec;
+            entry_hit[g][e] = it.item.hit;
             tag_of[g][e] = it.marked;
             outside[g]++;
             n = find_flist(g, e);
@@ -1068,7 +1070,7 @@ module tb_listpath;
         step.position = ch_done[g];
         step.total = ch_total[g];
         step.cancelled = 1'b0;
-        step.record = entry_rec[g][ch_cur[g]];
+        step.hit = entry_hit[g][ch_cur[g]];
         data_q[g].push_back(step);
         if (wk_valid[g]) begin
           link_q[g].push_back(step);
@@ -1202,14 +1204,16 @@ module tb_listpath;
         step = data_q[k].pop_front();
         if (step.granted + 3 != cycle) begin
           report($sformatf("group %0d data read of entry %0d checked late", k, step.entry));
-        end else if (!step.cancelled && (rd_data[k] != step.record)) begin
+        end else if (!step.cancelled && (rd_data[k] != step.hit)) begin
           report($sformatf(
-                 "row %0d group %0d entry %0d read %h, stored %h",
+                 "row %0d group %0d entry %0d read %h, fine time %0d, stored %h, fine time %0d",
                  step.row,
                  k,
                  step.entry,
                  rd_data[k],
-                 step.record
+                 rd_data[k].fine,
+                 step.hit,
+                 step.hit.fine
                  ));
         end
       end
@@ -1360,7 +1364,6 @@ module tb_listpath;
         it = inject_q[k][0];
         if ((!it.need_splice || spl_valid[k]) && (it.forced || eligible(k))) begin
           it.item.seq = SEQ_W'(cur_x % RING_SLOTS);
-          it.item.rec.stamp = BCID_W'(cur_x);
           void'(inject_q[k].pop_front());
           push_item(k, it);
         end
