@@ -39,11 +39,12 @@ module tgr_csr
   localparam int NUM_COUNTERS = 10;
   localparam int COUNTER_W = 32;
   localparam int INDEX_W = $clog2(NUM_COUNTERS);
-  localparam int NUM_CONFIGS = 6;
+  localparam int NUM_CONFIGS = 9;
   localparam int SVC_DEPTH = 4;
   localparam int LANE_CTRL_W = 2;
   localparam int PERIOD_W = 16;
   localparam int CAL_DELAY_W = 9;
+  localparam int FINE_CTRL_W = 2;
   localparam logic [31:0] ID_VALUE = 32'h5447_5231;
 
   // Register map
@@ -57,8 +58,12 @@ module tgr_csr
   localparam logic [ADDR_W_APB-1:0] A_MON_PERIOD = 12'h01C;
   localparam logic [ADDR_W_APB-1:0] A_READBACK = 12'h020;
   localparam logic [ADDR_W_APB-1:0] A_COUNTER_CLEAR = 12'h024;
+  localparam logic [ADDR_W_APB-1:0] A_FINE_CTRL = 12'h028;
+  localparam logic [ADDR_W_APB-1:0] A_GATE_START = 12'h02C;
+  localparam logic [ADDR_W_APB-1:0] A_GATE_LENGTH = 12'h030;
   localparam logic [ADDR_W_APB-1:0] A_COUNTERS = 12'h040;
   localparam logic [ADDR_W_APB-1:0] A_COUNTERS_LAST = 12'h064;
+  localparam logic [ADDR_W_APB-1:0] A_GATED_HITS = 12'h068;
 
   // Counter order, as in the register map
   localparam int C_LOST_HITS = 0;
@@ -79,49 +84,53 @@ module tgr_csr
   } read_t;
 
   // Programmed configuration
-  logic [LAT_W-1:0] latency;
-  logic [WIN_W-1:0] window;
-  logic [CAL_DELAY_W-1:0] cal_delay;
-  logic [TAG_W-1:0] cal_tag;
-  logic [LANE_CTRL_W-1:0] lane_ctrl;
-  logic [PERIOD_W-1:0] mon_period;
-  logic [NUM_CONFIGS-1:0] mismatch;
+  logic         [              LAT_W-1:0] latency;
+  logic         [              WIN_W-1:0] window;
+  logic         [        CAL_DELAY_W-1:0] cal_delay;
+  logic         [              TAG_W-1:0] cal_tag;
+  logic         [        LANE_CTRL_W-1:0] lane_ctrl;
+  logic         [           PERIOD_W-1:0] mon_period;
+  logic         [        FINE_CTRL_W-1:0] fine_ctrl;
+  logic         [             TIME_W-1:0] gate_start;
+  logic         [             GATE_W-1:0] gate_length;
+  logic         [        NUM_CONFIGS-1:0] mismatch;
 
   // Counters and status
-  logic [COUNTER_W-1:0] counter_r[NUM_COUNTERS];
-  logic [COUNTER_W-1:0] increment[NUM_COUNTERS];
-  counter_inc_t         inc_r;
-  logic flist_err_r;
-  logic [31:0] status;
+  logic         [          COUNTER_W-1:0] counter_r     [NUM_COUNTERS];
+  logic         [          COUNTER_W-1:0] increment     [NUM_COUNTERS];
+  logic         [          COUNTER_W-1:0] gated_hits_r;
+  counter_inc_t                           inc_r;
+  logic                                   flist_err_r;
+  logic         [                   31:0] status;
 
   // Access decode
-  logic access;
-  logic write;
-  logic full_strobe;
-  read_t apb_read;
-  read_t rb_read;
-  logic range_ok;
-  logic write_error;
-  logic write_ok;
-  logic clear;
-  logic rb_push;
-  logic setup;
-  logic read_mapped_r;
-  logic [31:0] read_value_r;
-  logic write_error_r;
-  logic readback_r;
+  logic                                   access;
+  logic                                   write;
+  logic                                   full_strobe;
+  read_t                                  apb_read;
+  read_t                                  rb_read;
+  logic                                   range_ok;
+  logic                                   write_error;
+  logic                                   write_ok;
+  logic                                   clear;
+  logic                                   rb_push;
+  logic                                   setup;
+  logic                                   read_mapped_r;
+  logic         [                   31:0] read_value_r;
+  logic                                   write_error_r;
+  logic                                   readback_r;
 
   // Service queue and monitor
-  logic svc_push;
-  service_t svc_data;
-  logic svc_full;
-  logic [$clog2(SVC_DEPTH+1)-1:0] svc_count;
-  logic [PERIOD_W-1:0] mon_blocks_r;
-  logic mon_pending_r;
-  logic mon_due;
-  logic [INDEX_W-1:0] mon_index_r;
-  logic mon_push;
-  logic mon_done;
+  logic                                   svc_push;
+  service_t                               svc_data;
+  logic                                   svc_full;
+  logic         [$clog2(SVC_DEPTH+1)-1:0] svc_count;
+  logic         [           PERIOD_W-1:0] mon_blocks_r;
+  logic                                   mon_pending_r;
+  logic                                   mon_due;
+  logic         [            INDEX_W-1:0] mon_index_r;
+  logic                                   mon_push;
+  logic                                   mon_done;
 
   // Read one register by address
   function automatic read_t read_reg(logic [ADDR_W_APB-1:0] addr);
@@ -136,6 +145,10 @@ module tgr_csr
       A_CAL_TAG: result.value = 32'(cal_tag);
       A_LANE_CTRL: result.value = 32'(lane_ctrl);
       A_MON_PERIOD: result.value = 32'(mon_period);
+      A_FINE_CTRL: result.value = 32'(fine_ctrl);
+      A_GATE_START: result.value = 32'(gate_start);
+      A_GATE_LENGTH: result.value = 32'(gate_length);
+      A_GATED_HITS: result.value = gated_hits_r;
       A_READBACK, A_COUNTER_CLEAR: result.readable = 1'b0;
       default: begin
         if (addr >= A_COUNTERS && addr <= A_COUNTERS_LAST && addr[1:0] == 2'b00) begin
@@ -171,6 +184,10 @@ module tgr_csr
       A_CAL_TAG: range_ok = (i_pwdata < 32'(1 << TAG_W));
       A_LANE_CTRL: range_ok = (i_pwdata[31:LANE_CTRL_W] == '0);
       A_MON_PERIOD: range_ok = (i_pwdata >= 32'd32) && (i_pwdata <= 32'd65535);
+      A_FINE_CTRL: range_ok = (i_pwdata[31:FINE_CTRL_W] == '0);
+      A_GATE_START: range_ok = (i_pwdata <= 32'(GATE_START_MAX));
+      A_GATE_LENGTH:
+      range_ok = (i_pwdata >= 32'(GATE_LENGTH_MIN)) && (i_pwdata <= 32'(GATE_LENGTH_MAX));
       A_COUNTER_CLEAR: range_ok = (i_pwdata == 32'd1);
       A_READBACK: range_ok = rb_read.readable && (i_pwdata[31:ADDR_W_APB] == '0);
       default: range_ok = 1'b0;
@@ -278,6 +295,42 @@ module tgr_csr
       .o_mismatch  (mismatch[5])
   );
 
+  tgr_tmr_reg #(
+      .WIDTH      (FINE_CTRL_W),
+      .RESET_VALUE('0)
+  ) u_fine_ctrl (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_presetn),
+      .i_load      (write_ok && (i_paddr == A_FINE_CTRL)),
+      .i_load_value(i_pwdata[FINE_CTRL_W-1:0]),
+      .o_value     (fine_ctrl),
+      .o_mismatch  (mismatch[6])
+  );
+
+  tgr_tmr_reg #(
+      .WIDTH      (TIME_W),
+      .RESET_VALUE('0)
+  ) u_gate_start (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_presetn),
+      .i_load      (write_ok && (i_paddr == A_GATE_START)),
+      .i_load_value(i_pwdata[TIME_W-1:0]),
+      .o_value     (gate_start),
+      .o_mismatch  (mismatch[7])
+  );
+
+  tgr_tmr_reg #(
+      .WIDTH      (GATE_W),
+      .RESET_VALUE(GATE_W'(GATE_LENGTH_RESET))
+  ) u_gate_length (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_presetn),
+      .i_load      (write_ok && (i_paddr == A_GATE_LENGTH)),
+      .i_load_value(i_pwdata[GATE_W-1:0]),
+      .o_value     (gate_length),
+      .o_mismatch  (mismatch[8])
+  );
+
   assign o_cfg = '{
           latency: latency,
           window: window,
@@ -285,7 +338,13 @@ module tgr_csr
           cal_tag: cal_tag,
           prbs: lane_ctrl[0],
           monitor: lane_ctrl[1],
-          monitor_period: mon_period
+          monitor_period: mon_period,
+          fine: '{
+              send: fine_ctrl[0],
+              gate: fine_ctrl[1],
+              start: gate_start,
+              length: gate_length
+          }
       };
 
   // Register the increments
@@ -332,6 +391,15 @@ module tgr_csr
         sum = {1'b0, counter_r[index]} + {1'b0, increment[index]};
         counter_r[index] <= sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
       end
+    end
+  end
+
+  // Count gated hits apart from the monitored counters
+  always_ff @(posedge i_clk) begin
+    if (!i_presetn || clear) begin
+      gated_hits_r <= '0;
+    end else if (inc_r.gated && gated_hits_r != '1) begin
+      gated_hits_r <= gated_hits_r + 1'b1;
     end
   end
 
@@ -445,6 +513,15 @@ module tgr_csr
   a_mon_index :
   assert property (@(posedge i_clk) disable iff (!i_presetn) 32'(mon_index_r) < NUM_COUNTERS)
   else $error("tgr_csr: monitor index out of range");
+
+  a_gate_length :
+  assert property (@(posedge i_clk) disable iff (!i_presetn)
+      (gate_length >= GATE_W'(GATE_LENGTH_MIN)) && (gate_length <= GATE_W'(GATE_LENGTH_MAX)))
+  else $error("tgr_csr: GATE_LENGTH out of range");
+
+  a_gated_clear :
+  assert property (@(posedge i_clk) disable iff (!i_presetn) clear |=> gated_hits_r == '0)
+  else $error("tgr_csr: GATED_HITS not cleared");
 
   a_one_good_write :
   assert property (@(posedge i_clk) disable iff (!i_presetn) write_ok |-> !o_pslverr)

@@ -75,6 +75,12 @@ module tgr_trig
   logic        [             WIN_W-1:0] window;
   logic        [             AGE_W-1:0] close_span;
 
+  // Fine-time settings of the strobe
+  logic                                 send;
+  gate_t                                gate;
+  logic                                 staged_send_r;
+  gate_t                                staged_gate_r;
+
   // Calibration trigger
   logic                                 cal_armed_r;
   logic        [             CAL_W-1:0] cal_count_r;
@@ -151,6 +157,7 @@ module tgr_trig
       .i_bcr        (cmd_bcr),
       .i_cfg_latency(i_cfg.latency),
       .i_cfg_window (i_cfg.window),
+      .i_cfg_fine   (i_cfg.fine),
       .o_start      (time_start),
       .o_start_seq  (time_start_seq),
       .o_sync       (sync),
@@ -163,6 +170,8 @@ module tgr_trig
       .o_epoch_len  (epoch_len),
       .o_latency    (latency),
       .o_window     (window),
+      .o_send       (send),
+      .o_gate       (gate),
       .o_scrub      (o_scrub)
   );
 
@@ -281,6 +290,8 @@ module tgr_trig
       staged_last_r    <= seq - SEQ_W'(latency);
       staged_latency_r <= latency;
       staged_window_r  <= window;
+      staged_send_r    <= send;
+      staged_gate_r    <= gate;
     end
   end
 
@@ -360,6 +371,7 @@ module tgr_trig
       .i_push_last     (staged_last_r),
       .i_push_window   (staged_window_r),
       .i_push_rows     (decide_rows),
+      .i_push_gate     (staged_gate_r),
       .o_rows_free     (rows_free),
       .o_in_flight     (in_flight),
       .o_close_valid   (o_close_valid),
@@ -384,6 +396,8 @@ module tgr_trig
   assign descriptor_push.l1id    = l1id_r;
   assign descriptor_push.window  = staged_window_r;
   assign descriptor_push.lost    = lost_since_r;
+  assign descriptor_push.send    = staged_send_r;
+  assign descriptor_push.gate    = staged_gate_r.on;
 
   tgr_fifo #(
       .WIDTH(DESCRIPTOR_W),
@@ -454,6 +468,48 @@ module tgr_trig
   a_rows_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> decide_rows <= staged_window_r)
   else $error("tgr_trig: more new rows than the window");
+
+  a_strobe_fine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide |-> (staged_send_r == send) && (staged_gate_r == gate))
+  else $error("tgr_trig: trigger took fine-time settings other than those of its strobe");
+
+  // Follow the gate flag of every served trigger to both outputs
+  localparam int TQ_W = $clog2(TQ_DEPTH);
+
+  logic [TQ_DEPTH-1:0] check_gate_r;
+  logic [    TQ_W-1:0] check_push_r;
+  logic [    TQ_W-1:0] check_dispatch_r;
+  logic [    TQ_W-1:0] check_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_push_r     <= '0;
+      check_dispatch_r <= '0;
+      check_event_r    <= '0;
+    end else begin
+      if (served) begin
+        check_gate_r[check_push_r] <= staged_gate_r.on;
+        check_push_r               <= check_push_r + 1'b1;
+      end
+      if (o_wd_valid && i_wd_ready) begin
+        check_dispatch_r <= check_dispatch_r + 1'b1;
+      end
+      if (descriptor_pop && !o_ev.skipped) begin
+        check_event_r <= check_event_r + 1'b1;
+      end
+    end
+  end
+
+  a_walk_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wd_valid |-> o_wd.gate.on == check_gate_r[check_dispatch_r])
+  else $error("tgr_trig: walk gate differs from the gate flag of its trigger");
+
+  a_event_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ev_valid && !o_ev.skipped |-> o_ev.gate == check_gate_r[check_event_r])
+  else $error("tgr_trig: event gate flag differs from the walk gate of its trigger");
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ module tgr_trig_queue
     input  logic       [             SEQ_W-1:0] i_push_last,
     input  logic       [             WIN_W-1:0] i_push_window,
     input  logic       [             WIN_W-1:0] i_push_rows,
+    input  gate_t                               i_push_gate,
     output logic       [           WIN_MAX-1:0] o_rows_free,
     output logic       [$clog2(TQ_DEPTH+1)-1:0] o_in_flight,
     output logic                                o_close_valid,
@@ -39,55 +40,58 @@ module tgr_trig_queue
   localparam logic [REFS_COUNT_W-1:0] REFS_MAX = REFS_COUNT_W'((1 << REFS_W) - 1);
 
   // Entry fields
-  logic [       SEQ_W-1:0] first_seq_r    [TQ_DEPTH];
-  logic [       SEQ_W-1:0] last_seq_r     [TQ_DEPTH];
-  logic [       WIN_W-1:0] window_r       [TQ_DEPTH];
-  logic [      HELD_W-1:0] first_row_r    [TQ_DEPTH];
-  logic [    TQ_DEPTH-1:0] valid_r;
-  logic [    TQ_DEPTH-1:0] started_r;
-  logic [    TQ_DEPTH-1:0] closed_r;
-  logic [    TQ_DEPTH-1:0] ready_r;
-  logic [    TQ_DEPTH-1:0] valid_nxt;
-  logic [    TQ_DEPTH-1:0] started_nxt;
-  logic [    TQ_DEPTH-1:0] closed_nxt;
-  logic [    TQ_DEPTH-1:0] ready_nxt;
+  logic  [       SEQ_W-1:0] first_seq_r    [TQ_DEPTH];
+  logic  [       SEQ_W-1:0] last_seq_r     [TQ_DEPTH];
+  logic  [       WIN_W-1:0] window_r       [TQ_DEPTH];
+  logic  [      HELD_W-1:0] first_row_r    [TQ_DEPTH];
+  logic  [    TQ_DEPTH-1:0] valid_r;
+  logic  [    TQ_DEPTH-1:0] started_r;
+  logic  [    TQ_DEPTH-1:0] closed_r;
+  logic  [    TQ_DEPTH-1:0] ready_r;
+  logic  [    TQ_DEPTH-1:0] valid_nxt;
+  logic  [    TQ_DEPTH-1:0] started_nxt;
+  logic  [    TQ_DEPTH-1:0] closed_nxt;
+  logic  [    TQ_DEPTH-1:0] ready_nxt;
+
+  // Gate of each entry
+  gate_t [    TQ_DEPTH-1:0] gate_r;
 
   // Pointers and counters
-  logic [          TQ_W:0] tail_r;
-  logic [          TQ_W:0] dispatch_r;
-  logic [          TQ_W:0] head_r;
-  logic [    FLIGHT_W-1:0] in_flight_r;
-  logic [    FLIGHT_W-1:0] in_flight_nxt;
+  logic  [          TQ_W:0] tail_r;
+  logic  [          TQ_W:0] dispatch_r;
+  logic  [          TQ_W:0] head_r;
+  logic  [    FLIGHT_W-1:0] in_flight_r;
+  logic  [    FLIGHT_W-1:0] in_flight_nxt;
 
   // Close state
-  logic [       SEQ_W-1:0] close_next_r;
-  logic [       SEQ_W-1:0] close_age;
-  logic                    closeable;
-  logic                    close_take;
-  logic [       SEQ_W-1:0] close_after;
-  logic [    TQ_DEPTH-1:0] covers;
-  logic [    TQ_DEPTH-1:0] covers_after;
-  logic [    TQ_DEPTH-1:0] starts_here;
-  logic [    TQ_DEPTH-1:0] ends_here;
-  logic [REFS_COUNT_W-1:0] refs_count;
-  logic [REFS_COUNT_W-1:0] refs_after;
-  logic [REFS_COUNT_W-1:0] refs_load;
-  logic [      REFS_W-1:0] refs_r;
-  logic                    refs_ok_r;
+  logic  [       SEQ_W-1:0] close_next_r;
+  logic  [       SEQ_W-1:0] close_age;
+  logic                     closeable;
+  logic                     close_take;
+  logic  [       SEQ_W-1:0] close_after;
+  logic  [    TQ_DEPTH-1:0] covers;
+  logic  [    TQ_DEPTH-1:0] covers_after;
+  logic  [    TQ_DEPTH-1:0] starts_here;
+  logic  [    TQ_DEPTH-1:0] ends_here;
+  logic  [REFS_COUNT_W-1:0] refs_count;
+  logic  [REFS_COUNT_W-1:0] refs_after;
+  logic  [REFS_COUNT_W-1:0] refs_load;
+  logic  [      REFS_W-1:0] refs_r;
+  logic                     refs_ok_r;
 
   // Held rows
-  logic [   HELD_ROWS-1:0] busy_r;
-  logic [   HELD_ROWS-1:0] busy_nxt;
-  logic [        HELD_W:0] reserve_r;
-  logic [        HELD_W:0] assign_r;
-  logic [        HELD_W:0] reserve_nxt;
-  logic [      HELD_W-1:0] reserve_row    [ WIN_MAX];
-  logic [     WIN_MAX-1:0] rows_needed;
+  logic  [   HELD_ROWS-1:0] busy_r;
+  logic  [   HELD_ROWS-1:0] busy_nxt;
+  logic  [        HELD_W:0] reserve_r;
+  logic  [        HELD_W:0] assign_r;
+  logic  [        HELD_W:0] reserve_nxt;
+  logic  [      HELD_W-1:0] reserve_row    [ WIN_MAX];
+  logic  [     WIN_MAX-1:0] rows_needed;
 
-  logic                    dispatch_take;
-  logic [        TQ_W-1:0] tail_index;
-  logic [        TQ_W-1:0] dispatch_index;
-  logic [        TQ_W-1:0] head_index;
+  logic                     dispatch_take;
+  logic  [        TQ_W-1:0] tail_index;
+  logic  [        TQ_W-1:0] dispatch_index;
+  logic  [        TQ_W-1:0] head_index;
 
   assign tail_index     = tail_r[TQ_W-1:0];
   assign dispatch_index = dispatch_r[TQ_W-1:0];
@@ -189,6 +193,7 @@ module tgr_trig_queue
         first_seq_r[i] <= i_push_first;
         last_seq_r[i]  <= i_push_last;
         window_r[i]    <= i_push_window;
+        gate_r[i]      <= i_push_gate;
       end else if (close_take && starts_here[i]) begin
         first_row_r[i] <= assign_r[HELD_W-1:0];
       end
@@ -233,6 +238,7 @@ module tgr_trig_queue
   assign o_wd_valid     = (dispatch_r != tail_r) && ready_r[dispatch_index];
   assign o_wd.first_row = first_row_r[dispatch_index];
   assign o_wd.window    = window_r[dispatch_index];
+  assign o_wd.gate      = gate_r[dispatch_index];
 
   // Reserve and free held rows
   always_comb begin
@@ -348,6 +354,12 @@ module tgr_trig_queue
   a_dispatch_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_take |-> dispatch_r != tail_r)
   else $error("tgr_trig_queue: dispatch past the tail");
+
+  for (genvar i = 0; i < TQ_DEPTH; i++) begin : g_gate_check
+    a_gate_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[i] |=> $stable(gate_r[i]))
+    else $error("tgr_trig_queue: gate of a queued trigger changed");
+  end
 `endif
 
 endmodule

@@ -3,25 +3,28 @@
 module tgr_trig_time
   import tgr_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_strobe,
-    input  logic                i_bcr,
-    input  logic   [ LAT_W-1:0] i_cfg_latency,
-    input  logic   [ WIN_W-1:0] i_cfg_window,
-    output logic                o_start,
-    output logic   [ SEQ_W-1:0] o_start_seq,
-    output logic                o_sync,
-    output logic   [ SEQ_W-1:0] o_seq,
-    output logic   [BCID_W-1:0] o_bcid,
-    output logic   [ AGE_W-1:0] o_open_span,
-    output logic   [ AGE_W-1:0] o_span_pre,
-    output logic   [ AGE_W-1:0] o_tracked_age,
-    output epoch_t              o_epoch      [EPOCHS],
-    output logic   [ AGE_W-1:0] o_epoch_len  [EPOCHS],
-    output logic   [ LAT_W-1:0] o_latency,
-    output logic   [ WIN_W-1:0] o_window,
-    output logic                o_scrub
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_strobe,
+    input  logic                   i_bcr,
+    input  logic      [ LAT_W-1:0] i_cfg_latency,
+    input  logic      [ WIN_W-1:0] i_cfg_window,
+    input  fine_cfg_t              i_cfg_fine,
+    output logic                   o_start,
+    output logic      [ SEQ_W-1:0] o_start_seq,
+    output logic                   o_sync,
+    output logic      [ SEQ_W-1:0] o_seq,
+    output logic      [BCID_W-1:0] o_bcid,
+    output logic      [ AGE_W-1:0] o_open_span,
+    output logic      [ AGE_W-1:0] o_span_pre,
+    output logic      [ AGE_W-1:0] o_tracked_age,
+    output epoch_t                 o_epoch      [EPOCHS],
+    output logic      [ AGE_W-1:0] o_epoch_len  [EPOCHS],
+    output logic      [ LAT_W-1:0] o_latency,
+    output logic      [ WIN_W-1:0] o_window,
+    output logic                   o_send,
+    output gate_t                  o_gate,
+    output logic                   o_scrub
 );
 
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
@@ -32,49 +35,65 @@ module tgr_trig_time
   localparam logic [LAT_W-1:0] LAT_RESET_VALUE = LAT_W'(LAT_RESET);
   localparam logic [WIN_W-1:0] WIN_RESET_VALUE = WIN_W'(WIN_RESET);
   localparam int SPAN_LIMIT = LAT_MAX + WIN_MAX - 1;
+  localparam logic [GATE_W-1:0] STOP_RESET = GATE_W'(GATE_LENGTH_RESET);
 
-  logic              latency_mismatch;
-  logic              window_mismatch;
-  logic              active_load;
-  logic              bcr_strobe;
-  logic              start;
+  // Active fine-time settings, with the gate end summed
+  typedef struct packed {
+    logic  send;
+    gate_t gate;
+  } fine_active_t;
 
-  logic              sync_r;
-  logic              sync_nxt;
-  logic [ SEQ_W-1:0] seq_r;
-  logic [ SEQ_W-1:0] seq_nxt;
-  logic [BCID_W-1:0] bcid_r;
-  logic [BCID_W-1:0] bcid_nxt;
-  logic [ AGE_W-1:0] open_span_r;
-  logic [ AGE_W-1:0] open_span_nxt;
-  logic [ AGE_W-1:0] span_pre_r;
-  logic [ AGE_W-1:0] span_pre_nxt;
-  logic [ AGE_W-1:0] tracked_age_r;
-  logic [ AGE_W-1:0] tracked_age_nxt;
-  logic [ AGE_W-1:0] hold_close_r;
-  logic [ AGE_W-1:0] hold_close_nxt;
-  logic [ WIN_W-1:0] hold_left_r;
-  logic [ WIN_W-1:0] hold_left_nxt;
-  logic              scrub_r;
+  localparam fine_active_t FINE_RESET = '{
+      send: 1'b0,
+      gate: '{on: 1'b0, start: '0, stop: STOP_RESET}
+  };
 
-  logic              epoch_valid_r    [EPOCHS];
-  logic              epoch_valid_nxt  [EPOCHS];
-  logic [ AGE_W-1:0] epoch_len_r      [EPOCHS];
-  logic [ AGE_W-1:0] epoch_len_nxt    [EPOCHS];
-  logic [BCID_W-1:0] epoch_bcid_r     [EPOCHS];
-  logic [BCID_W-1:0] epoch_bcid_nxt   [EPOCHS];
-  logic [ AGE_W-1:0] epoch_age_r      [EPOCHS];
-  logic [ AGE_W-1:0] epoch_age_nxt    [EPOCHS];
+  logic                      latency_mismatch;
+  logic                      window_mismatch;
+  logic                      active_load;
+  logic                      bcr_strobe;
+  logic                      start;
 
-  logic [ AGE_W-1:0] close_active;
-  logic [ AGE_W-1:0] close_programmed;
-  logic [ AGE_W-1:0] close_use;
-  logic              hold_running;
-  logic [ AGE_W-1:0] hold_min;
-  logic [ WIN_W-1:0] hold_left_old;
-  logic [ WIN_W-1:0] hold_left_new;
-  logic [ AGE_W-1:0] span_step;
-  logic [   AGE_W:0] dropped_age;
+  logic                      sync_r;
+  logic                      sync_nxt;
+  logic         [ SEQ_W-1:0] seq_r;
+  logic         [ SEQ_W-1:0] seq_nxt;
+  logic         [BCID_W-1:0] bcid_r;
+  logic         [BCID_W-1:0] bcid_nxt;
+  logic         [ AGE_W-1:0] open_span_r;
+  logic         [ AGE_W-1:0] open_span_nxt;
+  logic         [ AGE_W-1:0] span_pre_r;
+  logic         [ AGE_W-1:0] span_pre_nxt;
+  logic         [ AGE_W-1:0] tracked_age_r;
+  logic         [ AGE_W-1:0] tracked_age_nxt;
+  logic         [ AGE_W-1:0] hold_close_r;
+  logic         [ AGE_W-1:0] hold_close_nxt;
+  logic         [ WIN_W-1:0] hold_left_r;
+  logic         [ WIN_W-1:0] hold_left_nxt;
+  logic                      scrub_r;
+
+  logic                      epoch_valid_r    [EPOCHS];
+  logic                      epoch_valid_nxt  [EPOCHS];
+  logic         [ AGE_W-1:0] epoch_len_r      [EPOCHS];
+  logic         [ AGE_W-1:0] epoch_len_nxt    [EPOCHS];
+  logic         [BCID_W-1:0] epoch_bcid_r     [EPOCHS];
+  logic         [BCID_W-1:0] epoch_bcid_nxt   [EPOCHS];
+  logic         [ AGE_W-1:0] epoch_age_r      [EPOCHS];
+  logic         [ AGE_W-1:0] epoch_age_nxt    [EPOCHS];
+
+  logic         [ AGE_W-1:0] close_active;
+  logic         [ AGE_W-1:0] close_programmed;
+  logic         [ AGE_W-1:0] close_use;
+  logic                      hold_running;
+  logic         [ AGE_W-1:0] hold_min;
+  logic         [ WIN_W-1:0] hold_left_old;
+  logic         [ WIN_W-1:0] hold_left_new;
+  logic         [ AGE_W-1:0] span_step;
+  logic         [   AGE_W:0] dropped_age;
+
+  fine_active_t              fine_load;
+  fine_active_t              fine_active;
+  logic                      fine_mismatch;
 
   // Hold active LATENCY and WINDOW
   // The copies have no reset of their own. A core reset reloads them from the
@@ -104,6 +123,26 @@ module tgr_trig_time
       .i_load_value(i_cfg_window),
       .o_value     (o_window),
       .o_mismatch  (window_mismatch)
+  );
+
+  // Take the gate end as the settings load
+  // The end is summed here, so that no adder sits between the voted copies
+  // and the trigger that takes them.
+  assign fine_load.send       = i_cfg_fine.send;
+  assign fine_load.gate.on    = i_cfg_fine.gate;
+  assign fine_load.gate.start = i_cfg_fine.start;
+  assign fine_load.gate.stop  = GATE_W'(i_cfg_fine.start) + i_cfg_fine.length;
+
+  tgr_tmr_reg #(
+      .WIDTH      ($bits(fine_active_t)),
+      .RESET_VALUE(FINE_RESET)
+  ) u_fine (
+      .i_clk       (i_clk),
+      .i_rst_n     (1'b1),
+      .i_load      (active_load),
+      .i_load_value(fine_load),
+      .o_value     (fine_active),
+      .o_mismatch  (fine_mismatch)
   );
 
   // Pick the close age of this strobe
@@ -240,7 +279,7 @@ module tgr_trig_time
       tracked_age_r <= tracked_age_nxt;
       hold_close_r  <= hold_close_nxt;
       hold_left_r   <= hold_left_nxt;
-      scrub_r       <= latency_mismatch || window_mismatch;
+      scrub_r       <= latency_mismatch || window_mismatch || fine_mismatch;
       for (int i = 0; i < EPOCHS; i++) begin
         epoch_valid_r[i] <= epoch_valid_nxt[i];
         epoch_len_r[i]   <= epoch_len_nxt[i];
@@ -260,6 +299,8 @@ module tgr_trig_time
   assign o_span_pre    = span_pre_r;
   assign o_tracked_age = tracked_age_r;
   assign o_scrub       = scrub_r;
+  assign o_send        = fine_active.send;
+  assign o_gate        = fine_active.gate;
 
   always_comb begin
     for (int i = 0; i < EPOCHS; i++) begin
@@ -289,6 +330,21 @@ module tgr_trig_time
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       epoch_valid_r[EPOCHS-1] |-> epoch_valid_r[EPOCHS-2])
   else $error("tgr_trig_time: epochs not contiguous");
+
+  a_fine_load :
+  assert property (@(posedge i_clk) active_load |=> fine_active == $past(fine_load))
+  else $error("tgr_trig_time: active fine-time settings differ from the loaded ones");
+
+  a_gate_stop :
+  assert property (@(posedge i_clk) active_load |=>
+      {1'b0, o_gate.stop} == {1'b0, o_gate.start} + $past(
+      {1'b0, i_cfg_fine.length}
+  ))
+  else $error("tgr_trig_time: active gate end is not start plus length");
+
+  a_fine_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bcr_strobe |=> $stable(fine_active))
+  else $error("tgr_trig_time: active fine-time settings changed without a BCR");
 `endif
 
 endmodule

@@ -16,6 +16,9 @@
 #define TGR_MON_PERIOD     0x01Cu
 #define TGR_READBACK       0x020u
 #define TGR_COUNTER_CLEAR  0x024u
+#define TGR_FINE_CTRL      0x028u
+#define TGR_GATE_START     0x02Cu
+#define TGR_GATE_LENGTH    0x030u
 #define TGR_LOST_HITS      0x040u
 #define TGR_LATE_HITS      0x044u
 #define TGR_TRIG_LOST      0x048u
@@ -26,6 +29,7 @@
 #define TGR_LEAKED         0x05Cu
 #define TGR_TRUNCATED      0x060u
 #define TGR_SCRUBBED       0x064u
+#define TGR_GATED_HITS     0x068u
 
 /* Identification value */
 #define TGR_ID_VALUE       0x54475231u
@@ -40,6 +44,10 @@
 #define TGR_LANE_CTRL_PRBS     (1u << 0)
 #define TGR_LANE_CTRL_MONITOR  (1u << 1)
 
+/* FINE_CTRL bits */
+#define TGR_FINE_CTRL_SEND  (1u << 0)
+#define TGR_FINE_CTRL_GATE  (1u << 1)
+
 /* Value ranges */
 #define TGR_LATENCY_MIN     16u
 #define TGR_LATENCY_MAX     500u
@@ -50,12 +58,18 @@
 #define TGR_CAL_TAG_MAX     31u
 #define TGR_MON_PERIOD_MIN  32u
 #define TGR_MON_PERIOD_MAX  65535u
+#define TGR_GATE_START_MAX  1023u
+#define TGR_GATE_LENGTH_MIN 1u
+#define TGR_GATE_LENGTH_MAX 1024u
 
 /* Reset values */
 #define TGR_LATENCY_RESET     500u
 #define TGR_WINDOW_RESET      4u
 #define TGR_CAL_DELAY_RESET   100u
 #define TGR_MON_PERIOD_RESET  1024u
+#define TGR_FINE_CTRL_RESET   0u
+#define TGR_GATE_START_RESET  0u
+#define TGR_GATE_LENGTH_RESET 1024u
 
 /* Fast command codes */
 #define TGR_FC_NOP   0u
