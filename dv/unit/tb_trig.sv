@@ -87,6 +87,14 @@ module tb_trig;
   int cfg_cal_delay;
   int cfg_cal_tag;
   bit check_pending;
+  bit walk_hold;
+
+  // Programmed fine-time settings
+  bit cfg_send;
+  bit cfg_gate;
+  int cfg_start;
+  int cfg_length;
+  bit fine_scramble;
 
   // Model of the crossing time
   int t_abs;
@@ -96,6 +104,12 @@ module tb_trig;
   int m_win;
   int m_old_close;
   int m_old_until;
+  bit m_send;
+  bit m_gate;
+  int m_start;
+  int m_length;
+  int m_fine_loads;
+  int m_cal_on_bcr;
   int m_oldest_open;
   int m_bcr[$];
   int m_bcid_of[int];
@@ -119,11 +133,14 @@ module tb_trig;
   bit scrub_allowed;
   int scrubs_seen;
   int dut_skip_total;
+  int served_gate_on;
+  int skipped_flags_set;
 
   // Served triggers and descriptors
   int s_first[$];
   int s_last[$];
   int s_win[$];
+  gate_t s_gate[$];
   bit s_popped[$];
   bit s_dispatched[$];
   int m_finish_next;
@@ -162,15 +179,34 @@ module tb_trig;
     return (r < 0) ? r + modulus : r;
   endfunction
 
+  // Take the programmed fine-time settings as active
+  function automatic void load_fine();
+    m_send   = cfg_send;
+    m_gate   = cfg_gate;
+    m_start  = cfg_start;
+    m_length = cfg_length;
+    m_fine_loads++;
+  endfunction
+
+  // Gate a served trigger takes from the active settings
+  function automatic gate_t model_gate();
+    gate_t gate;
+    gate.on    = m_gate;
+    gate.start = TIME_W'(m_start);
+    gate.stop  = GATE_W'(m_start + m_length);
+    return gate;
+  endfunction
+
   // Reset the model with the core
   function automatic void model_reset();
-    t_abs = 0;
+    t_abs  = 0;
     m_sync = 0;
     m_bcid = 0;
-    m_lat = cfg_lat;
-    m_win = cfg_win;
-    m_old_close = 0;
-    m_old_until = -1;
+    m_lat  = cfg_lat;
+    m_win  = cfg_win;
+    load_fine();
+    m_old_close   = 0;
+    m_old_until   = -1;
     m_oldest_open = 0;
     m_bcr.delete();
     m_bcid_of.delete();
@@ -190,6 +226,7 @@ module tb_trig;
     s_first.delete();
     s_last.delete();
     s_win.delete();
+    s_gate.delete();
     s_popped.delete();
     s_dispatched.delete();
     m_finish_next   = 0;
@@ -245,6 +282,8 @@ module tb_trig;
     desc.l1id = L1ID_W'(l1id);
     desc.window = WIN_W'(m_win);
     desc.lost = LOST_W'(m_lost_since);
+    desc.send = m_send;
+    desc.gate = m_gate;
     if (m_sync && last >= oldest_tracked()) begin
       desc.bcid = BCID_W'(m_bcid_of[last]);
     end else begin
@@ -264,6 +303,7 @@ module tb_trig;
       s_first.push_back(first);
       s_last.push_back(last);
       s_win.push_back(m_win);
+      s_gate.push_back(model_gate());
       s_popped.push_back(0);
       s_dispatched.push_back(0);
       m_desc.push_back(desc);
@@ -320,6 +360,8 @@ module tb_trig;
       end
       m_lat = cfg_lat;
       m_win = cfg_win;
+      load_fine();
+      if (cal_fire) m_cal_on_bcr++;
     end
     if (cmd == FC_ECR) m_l1id = 0;
 
@@ -407,6 +449,17 @@ module tb_trig;
     end
     check(int'(o_wd.window) == s_win[index], $sformatf("dispatch %0d window %0d", index, o_wd.window
           ));
+    check(o_wd.gate == s_gate[index], $sformatf(
+          "dispatch %0d gate on %0d start %0d stop %0d, expected %0d %0d %0d",
+          index,
+          o_wd.gate.on,
+          o_wd.gate.start,
+          o_wd.gate.stop,
+          s_gate[index].on,
+          s_gate[index].start,
+          s_gate[index].stop
+          ));
+    if (o_wd.gate.on) served_gate_on++;
     check(m_done_at.exists(s_last[index]) && m_done_at[s_last[index]] < cycle_count, $sformatf(
           "dispatch %0d before its last crossing was done", index));
     s_dispatched[index] = 1;
@@ -423,20 +476,25 @@ module tb_trig;
     expected = m_desc.pop_front();
     index = m_desc_index.pop_front();
     check(o_ev == expected, $sformatf(
-          "descriptor skip %0d tag %0d bcid %0d l1id %0d win %0d lost %0d, expected %0d %0d %0d %0d %0d %0d",
+          "descriptor skip %0d tag %0d bcid %0d l1id %0d win %0d lost %0d send %0d gate %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
           o_ev.skipped,
           o_ev.tag,
           o_ev.bcid,
           o_ev.l1id,
           o_ev.window,
           o_ev.lost,
+          o_ev.send,
+          o_ev.gate,
           expected.skipped,
           expected.tag,
           expected.bcid,
           expected.l1id,
           expected.window,
-          expected.lost
+          expected.lost,
+          expected.send,
+          expected.gate
           ));
+    if (expected.skipped && (expected.send || expected.gate)) skipped_flags_set++;
     if (expected.skipped) begin
       m_skip_wait--;
     end else begin
@@ -500,8 +558,19 @@ module tb_trig;
     i_cfg.window = WIN_W'(cfg_win);
     i_cfg.cal_delay = 9'(cfg_cal_delay);
     i_cfg.cal_tag = TAG_W'(cfg_cal_tag);
+    i_cfg.fine.send = cfg_send;
+    i_cfg.fine.gate = cfg_gate;
+    i_cfg.fine.start = TIME_W'(cfg_start);
+    i_cfg.fine.length = GATE_W'(cfg_length);
+    if (fine_scramble && rst_n && !strobe) begin
+      // Offer other settings around the strobe, which no load may take
+      i_cfg.fine.send   = 1'($urandom);
+      i_cfg.fine.gate   = 1'($urandom);
+      i_cfg.fine.start  = TIME_W'($urandom_range(GATE_START_MAX));
+      i_cfg.fine.length = GATE_W'($urandom_range(GATE_LENGTH_MAX, GATE_LENGTH_MIN));
+    end
     i_close_ready = ($urandom_range(99) < close_ready_pct);
-    i_wd_ready = ($urandom_range(99) < 60);
+    i_wd_ready = !walk_hold && ($urandom_range(99) < 60);
 
     i_done_valid = 1'b0;
     if (done_due.size() > 0 && done_due[0] <= cycle_count) begin
@@ -584,6 +653,62 @@ module tb_trig;
     end
   endtask
 
+  // Program random fine-time settings, the range ends now and then
+  function automatic void draw_fine();
+    cfg_send   = 1'($urandom);
+    cfg_gate   = 1'($urandom);
+    cfg_start  = $urandom_range(GATE_START_MAX);
+    cfg_length = $urandom_range(GATE_LENGTH_MAX, GATE_LENGTH_MIN);
+    case ($urandom_range(
+        7
+    ))
+      0: cfg_start = 0;
+      1: cfg_start = GATE_START_MAX;
+      2: cfg_length = GATE_LENGTH_MIN;
+      3: cfg_length = GATE_LENGTH_MAX;
+      4: begin
+        cfg_start  = GATE_START_MAX;
+        cfg_length = GATE_LENGTH_MAX;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Program settings unlike the active ones
+  function automatic void change_fine();
+    draw_fine();
+    cfg_send  = !m_send;
+    cfg_gate  = !m_gate;
+    cfg_start = (m_start + 1 + $urandom_range(GATE_START_MAX - 1)) % (GATE_START_MAX + 1);
+  endfunction
+
+  // Run random crossings with BCRs and setting changes between strobes
+  task automatic fine_crossings(input int count, input int trig_pct, input int bcr_pct);
+    int draw;
+    logic [2:0] cmd;
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(99) < 30) draw_fine();
+      draw = $urandom_range(99);
+      if (draw < trig_pct) cmd = FC_TRIG;
+      else if (draw < trig_pct + bcr_pct) cmd = FC_BCR;
+      else if (draw < trig_pct + bcr_pct + 4) cmd = FC_CAL;
+      else cmd = FC_NOP;
+      crossing(cmd, $urandom_range(31));
+    end
+  endtask
+
+  // Change the settings at a BCR every eighth crossing with triggers between
+  task automatic fine_rounds(input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      change_fine();
+      crossing(FC_BCR);
+      for (int i = 0; i < 7; i++) begin
+        if (i == 3) draw_fine();
+        crossing((i % 2 == 0) ? FC_TRIG : FC_NOP, $urandom_range(31));
+      end
+    end
+  endtask
+
   // Expect the open span after each of the next strobes
   task automatic expect_spans(input logic [2:0] first_cmd, input int spans[$], input string what);
     span_what = what;
@@ -604,6 +729,8 @@ module tb_trig;
   task automatic drain(input string what);
     stall = 0;
     row_hold = 0;
+    walk_hold = 0;
+    fine_scramble = 0;
     close_ready_pct = 90;
     idle(40);
     check(m_desc.size() == 0, $sformatf("%s: %0d descriptors not seen", what, m_desc.size()));
@@ -624,6 +751,9 @@ module tb_trig;
   int spans[$];
   int lost_before;
   int skip_before;
+  int loads_before;
+  int cal_bcr_before;
+  int flags_before;
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -636,6 +766,16 @@ module tb_trig;
     close_ready_pct = 75;
     check_pending = 0;
     request_valid = 0;
+    walk_hold = 0;
+    fine_scramble = 0;
+    cfg_send = 0;
+    cfg_gate = 0;
+    cfg_start = 0;
+    cfg_length = GATE_LENGTH_RESET;
+    m_fine_loads = 0;
+    m_cal_on_bcr = 0;
+    served_gate_on = 0;
+    skipped_flags_set = 0;
     span_expected = -1;
     rst_n = 1'b1;
     cfg_lat = 16;
@@ -782,15 +922,110 @@ module tb_trig;
     random_crossings(60, 30, 5, 2);
     drain("reset");
 
+    // Change the fine-time settings at BCR strobes in random traffic
+    // Other settings are offered in every cycle but the strobe's.
+    $display("tb_trig: fine-time settings at BCR strobes");
+    loads_before  = m_fine_loads;
+    fine_scramble = 1;
+    cfg_cal_delay = 4;
+    fine_crossings(200, 30, 8);
+    fine_scramble = 0;
+    check(m_fine_loads - loads_before >= 8, $sformatf(
+          "%0d setting loads in random traffic", m_fine_loads - loads_before));
+    drain("fine settings");
+
+    // Fire a calibration trigger on a BCR strobe that changes the settings
+    $display("tb_trig: calibration trigger on a BCR strobe");
+    idle(4);
+    check(!m_cal_armed, "calibration trigger armed before the directed CAL");
+    cal_bcr_before = m_cal_on_bcr;
+    cfg_cal_delay  = 3;
+    crossing(FC_CAL);
+    crossing(FC_NOP);
+    crossing(FC_TRIG, 6);
+    change_fine();
+    crossing(FC_BCR);
+    check(m_cal_on_bcr == cal_bcr_before + 1, "calibration trigger did not fire on the BCR strobe");
+    change_fine();
+    crossing(FC_TRIG, 7);
+    idle(24);
+    crossing(FC_CAL);
+    crossing(FC_NOP);
+    crossing(FC_NOP);
+    crossing(FC_BCR);
+    check(m_cal_on_bcr == cal_bcr_before + 2, "second calibration trigger missed the BCR strobe");
+    drain("calibration on BCR");
+
+    // Hold the walk while the settings change under waiting triggers
+    $display("tb_trig: settings change with triggers waiting for the walk");
+    walk_hold = 1;
+    fine_rounds(6);
+    check(m_dispatch_next < s_first.size(), "no served trigger waited for the walk");
+    walk_hold = 0;
+    fine_rounds(2);
+    drain("walk hold");
+
+    // Stall the event builder so that triggers skip and are lost across changes
+    $display("tb_trig: settings change behind a stalled event builder");
+    stall = 1;
+    lost_before = m_lost_total;
+    flags_before = skipped_flags_set;
+    fine_rounds(20);
+    check(m_lost_total > lost_before, "no trigger lost behind the stall");
+    stall = 0;
+    fine_rounds(2);
+    drain("fine stall");
+    check(skipped_flags_set > flags_before, "no skipped descriptor carried a set flag");
+
+    // Hold rows so that triggers skip for rows with changing settings
+    $display("tb_trig: settings change with held rows");
+    row_hold = 1;
+    skip_before = m_skip_total;
+    fine_rounds(20);
+    check(m_skip_total > skip_before, "no trigger skipped with held rows");
+    row_hold = 0;
+    drain("fine rows");
+
+    // Change the programmed settings, then reset the core
+    // Triggers before the reset keep the active settings, and the reset loads
+    // the programmed ones.
+    $display("tb_trig: core reset with changed programmed settings");
+    random_crossings(6, 50, 0, 0);
+    change_fine();
+    random_crossings(6, 50, 0, 0);
+    check(m_send != cfg_send, "programmed settings taken before a BCR");
+    loads_before = m_fine_loads;
+    core_reset();
+    check(m_fine_loads == loads_before + 1 && m_send == cfg_send,
+          "core reset did not load settings");
+    random_crossings(8, 50, 0, 0);
+    change_fine();
+    crossing(FC_BCR);
+    random_crossings(40, 30, 5, 0);
+    drain("fine reset");
+    check(served_gate_on > 0, "no walk descriptor had the gate on");
+
     // Upset one copy of the active LATENCY between strobes
     $display("tb_trig: upset of an active LATENCY copy");
     random_crossings(6, 30, 0, 0);
     scrub_allowed = 1;
-    scrubs_seen = 0;
+    scrubs_seen   = 0;
     idle(3);
     dut.u_time.u_latency.u_copy1.value_r = ~dut.u_time.u_latency.u_copy1.value_r;
     random_crossings(20, 30, 0, 0);
     check(scrubs_seen == 1, $sformatf("%0d scrub pulses after one upset, expected 1", scrubs_seen));
+
+    // Upset one copy of the active fine-time settings
+    $display("tb_trig: upset of an active fine-time copy");
+    change_fine();
+    crossing(FC_BCR);
+    random_crossings(6, 30, 0, 0);
+    scrubs_seen = 0;
+    idle(3);
+    dut.u_time.u_fine.u_copy2.value_r = ~dut.u_time.u_fine.u_copy2.value_r;
+    random_crossings(20, 30, 0, 0);
+    check(scrubs_seen == 1, $sformatf(
+          "%0d scrub pulses after a fine-time upset, expected 1", scrubs_seen));
     scrub_allowed = 0;
     drain("upset");
 
