@@ -14,9 +14,14 @@ module tb_csr;
   localparam logic [11:0] R_MON_PERIOD = 12'h01C;
   localparam logic [11:0] R_READBACK = 12'h020;
   localparam logic [11:0] R_COUNTER_CLEAR = 12'h024;
+  localparam logic [11:0] R_FINE_CTRL = 12'h028;
+  localparam logic [11:0] R_GATE_START = 12'h02C;
+  localparam logic [11:0] R_GATE_LENGTH = 12'h030;
   localparam logic [11:0] R_LOST_HITS = 12'h040;
   localparam logic [11:0] R_SCRUBBED = 12'h064;
+  localparam logic [11:0] R_GATED_HITS = 12'h068;
   localparam int NUM_COUNTERS = 10;
+  localparam int NUM_RW = 9;
   localparam int SCRUBBED_INDEX = 9;
   localparam int LEAKED_INDEX = 7;
 
@@ -55,12 +60,13 @@ module tb_csr;
   longint unsigned cycle = 0;
   service_t frames[$];
   longint unsigned counts[NUM_COUNTERS];
-  rw_reg_t rw_regs[6];
+  longint unsigned gated_count;
+  rw_reg_t rw_regs[NUM_RW];
   logic [11:0] unmapped[9] = '{
-      12'h028,
-      12'h02C,
+      12'h034,
+      12'h038,
       12'h03C,
-      12'h068,
+      12'h06C,
       12'h100,
       12'hFFC,
       12'h001,
@@ -171,6 +177,9 @@ module tb_csr;
       R_CAL_DELAY: return cfg.cal_delay;
       R_CAL_TAG: return cfg.cal_tag;
       R_LANE_CTRL: return {cfg.monitor, cfg.prbs};
+      R_FINE_CTRL: return {cfg.fine.gate, cfg.fine.send};
+      R_GATE_START: return cfg.fine.start;
+      R_GATE_LENGTH: return cfg.fine.length;
       default: return cfg.monitor_period;
     endcase
   endfunction
@@ -190,7 +199,9 @@ module tb_csr;
       value.leaked = (COUNT_W + 2)'($urandom);
       value.truncated = 1'($urandom);
       value.scrub = 1'($urandom);
+      value.gated = 1'($urandom);
       inc <= value;
+      gated_count += value.gated;
       counts[0] += value.lost_hits;
       counts[1] += value.late_hits;
       counts[2] += value.trig_lost;
@@ -212,18 +223,59 @@ module tb_csr;
     return (counts[index] > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : counts[index][31:0];
   endfunction
 
+  function automatic logic [31:0] expect_gated();
+    return (gated_count > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : gated_count[31:0];
+  endfunction
+
   // Read every counter
   task automatic check_counters(string when);
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       read_expect(R_LOST_HITS + 12'(4 * index), expect_count(index), $sformatf(
                   "counter %03h %s", R_LOST_HITS + 12'(4 * index), when));
     end
+    read_expect(R_GATED_HITS, expect_gated(), $sformatf("GATED_HITS %s", when));
   endtask
 
   // Clear the counters in the model
   function automatic void clear_counts();
     for (int index = 0; index < NUM_COUNTERS; index++) counts[index] = 0;
+    gated_count = 0;
   endfunction
+
+  // Pulse i_presetn alone and make an access in the first cycle after it
+  // The setup phase lies in the last reset cycle.
+  task automatic reset_then_access(input bit write, input logic [11:0] addr,
+                                   input logic [31:0] wdata, input logic [31:0] rdata,
+                                   input bit expect_error, input string name);
+    @(posedge clk);
+    presetn <= 1'b0;
+    repeat (2) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= wdata;
+    pstrb <= write ? 4'hF : 4'h0;
+    @(negedge clk);
+    check(!pready, "pready high during reset");
+    @(posedge clk);
+    presetn <= 1'b1;
+    penable <= 1'b1;
+    @(negedge clk);
+    check(pready, {name, ": pready low in the first cycle after reset"});
+    check(pslverr == expect_error, $sformatf(
+          "%s in the first cycle after reset: error %0d, expected %0d", name, pslverr, expect_error
+          ));
+    if (!write) begin
+      check(prdata == rdata, $sformatf(
+            "%s in the first cycle after reset reads %08h, expected %08h", name, prdata, rdata));
+    end
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    pstrb <= 4'h0;
+  endtask
 
   // Repair one forced configuration copy
   task automatic scrub_one(int which, int copy);
@@ -233,25 +285,31 @@ module tb_csr;
     forced_value = ~held_value;
     @(negedge clk);
     unique case ({
-      which[2:0], copy[1:0]
+      which[3:0], copy[1:0]
     })
-      {3'd0, 2'd0} : force u_dut.u_latency.u_copy0.value_r = forced_value[8:0];
-      {3'd1, 2'd1} : force u_dut.u_window.u_copy1.value_r = forced_value[2:0];
-      {3'd2, 2'd2} : force u_dut.u_cal_delay.u_copy2.value_r = forced_value[8:0];
-      {3'd3, 2'd0} : force u_dut.u_cal_tag.u_copy0.value_r = forced_value[4:0];
-      {3'd4, 2'd1} : force u_dut.u_lane_ctrl.u_copy1.value_r = forced_value[1:0];
-      default: force u_dut.u_mon_period.u_copy2.value_r = forced_value[15:0];
+      {4'd0, 2'd0} : force u_dut.u_latency.u_copy0.value_r = forced_value[8:0];
+      {4'd1, 2'd1} : force u_dut.u_window.u_copy1.value_r = forced_value[2:0];
+      {4'd2, 2'd2} : force u_dut.u_cal_delay.u_copy2.value_r = forced_value[8:0];
+      {4'd3, 2'd0} : force u_dut.u_cal_tag.u_copy0.value_r = forced_value[4:0];
+      {4'd4, 2'd1} : force u_dut.u_lane_ctrl.u_copy1.value_r = forced_value[1:0];
+      {4'd5, 2'd2} : force u_dut.u_mon_period.u_copy2.value_r = forced_value[15:0];
+      {4'd6, 2'd0} : force u_dut.u_fine_ctrl.u_copy0.value_r = forced_value[1:0];
+      {4'd7, 2'd1} : force u_dut.u_gate_start.u_copy1.value_r = forced_value[9:0];
+      default: force u_dut.u_gate_length.u_copy2.value_r = forced_value[10:0];
     endcase
     #1;
     unique case ({
-      which[2:0], copy[1:0]
+      which[3:0], copy[1:0]
     })
-      {3'd0, 2'd0} : release u_dut.u_latency.u_copy0.value_r;
-      {3'd1, 2'd1} : release u_dut.u_window.u_copy1.value_r;
-      {3'd2, 2'd2} : release u_dut.u_cal_delay.u_copy2.value_r;
-      {3'd3, 2'd0} : release u_dut.u_cal_tag.u_copy0.value_r;
-      {3'd4, 2'd1} : release u_dut.u_lane_ctrl.u_copy1.value_r;
-      default: release u_dut.u_mon_period.u_copy2.value_r;
+      {4'd0, 2'd0} : release u_dut.u_latency.u_copy0.value_r;
+      {4'd1, 2'd1} : release u_dut.u_window.u_copy1.value_r;
+      {4'd2, 2'd2} : release u_dut.u_cal_delay.u_copy2.value_r;
+      {4'd3, 2'd0} : release u_dut.u_cal_tag.u_copy0.value_r;
+      {4'd4, 2'd1} : release u_dut.u_lane_ctrl.u_copy1.value_r;
+      {4'd5, 2'd2} : release u_dut.u_mon_period.u_copy2.value_r;
+      {4'd6, 2'd0} : release u_dut.u_fine_ctrl.u_copy0.value_r;
+      {4'd7, 2'd1} : release u_dut.u_gate_start.u_copy1.value_r;
+      default: release u_dut.u_gate_length.u_copy2.value_r;
     endcase
     #1;
     voted_value = cfg_field(rw_regs[which].addr);
@@ -277,6 +335,9 @@ module tb_csr;
     rw_regs[3] = '{R_CAL_TAG, 0, 31, 0};
     rw_regs[4] = '{R_LANE_CTRL, 0, 3, 0};
     rw_regs[5] = '{R_MON_PERIOD, 32, 65535, 1024};
+    rw_regs[6] = '{R_FINE_CTRL, 0, 3, 0};
+    rw_regs[7] = '{R_GATE_START, 0, 1023, 0};
+    rw_regs[8] = '{R_GATE_LENGTH, 1, 1024, 1024};
     clear_counts();
 
     // Hold the reset and check that no transfer completes
@@ -310,7 +371,9 @@ module tb_csr;
     read_expect(R_READBACK, 32'd0, "READBACK");
     read_expect(R_COUNTER_CLEAR, 32'd0, "COUNTER_CLEAR");
     check_counters("after reset");
-    check(cfg == '{9'd500, 3'd4, 9'd100, 5'd0, 1'b0, 1'b0, 16'd1024}, "configuration reset value");
+    check(cfg ==
+          '{9'd500, 3'd4, 9'd100, 5'd0, 1'b0, 1'b0, 16'd1024, '{1'b0, 1'b0, 10'd0, 11'd1024}},
+          "configuration reset value");
 
     // Write and read every programmed register, inside and outside its range
     $display("tb_csr: programmed registers");
@@ -336,6 +399,31 @@ module tb_csr;
       write_expect(rw_regs[i].addr, rw_regs[i].reset, 4'hF, 0, name);
     end
 
+    // Reject the out-of-range fine-time values named by the specification
+    $display("tb_csr: fine-time ranges");
+    write_expect(R_FINE_CTRL, 32'd3, 4'hF, 0, "FINE_CTRL with SEND and GATE");
+    write_expect(R_FINE_CTRL, 32'd4, 4'hF, 1, "FINE_CTRL with bit 2");
+    write_expect(R_FINE_CTRL, 32'd5, 4'hF, 1, "FINE_CTRL with bits 2 and 0");
+    for (int bit_index = 2; bit_index < 32; bit_index++) begin
+      write_expect(R_FINE_CTRL, 32'd1 << bit_index, 4'hF, 1, $sformatf(
+                   "FINE_CTRL with bit %0d", bit_index));
+    end
+    read_expect(R_FINE_CTRL, 32'd3, "FINE_CTRL after rejected writes");
+    check(cfg.fine.send && cfg.fine.gate, "FINE_CTRL bits not in o_cfg");
+    write_expect(R_GATE_START, 32'd1023, 4'hF, 0, "GATE_START 1,023");
+    write_expect(R_GATE_START, 32'd1024, 4'hF, 1, "GATE_START 1,024");
+    write_expect(R_GATE_START, 32'd2047, 4'hF, 1, "GATE_START 2,047");
+    read_expect(R_GATE_START, 32'd1023, "GATE_START after rejected writes");
+    write_expect(R_GATE_LENGTH, 32'd1, 4'hF, 0, "GATE_LENGTH 1");
+    write_expect(R_GATE_LENGTH, 32'd0, 4'hF, 1, "GATE_LENGTH 0");
+    write_expect(R_GATE_LENGTH, 32'd1025, 4'hF, 1, "GATE_LENGTH 1,025");
+    write_expect(R_GATE_LENGTH, 32'd2048, 4'hF, 1, "GATE_LENGTH 2,048");
+    read_expect(R_GATE_LENGTH, 32'd1, "GATE_LENGTH after rejected writes");
+    check(cfg.fine.start == 10'd1023 && cfg.fine.length == 11'd1, "gate not in o_cfg");
+    write_expect(R_FINE_CTRL, 32'd0, 4'hF, 0, "FINE_CTRL");
+    write_expect(R_GATE_START, 32'd0, 4'hF, 0, "GATE_START");
+    write_expect(R_GATE_LENGTH, 32'd1024, 4'hF, 0, "GATE_LENGTH");
+
     // Reject writes to read-only registers
     $display("tb_csr: read-only and unmapped addresses");
     write_expect(R_ID, 32'h0, 4'hF, 1, "ID");
@@ -343,6 +431,7 @@ module tb_csr;
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       write_expect(R_LOST_HITS + 12'(4 * index), 32'h0, 4'hF, 1, "counter");
     end
+    write_expect(R_GATED_HITS, 32'h0, 4'hF, 1, "GATED_HITS");
     read_expect(R_ID, 32'h5447_5231, "ID after a write");
     read_expect(R_STATUS, 32'd0, "STATUS after a write");
 
@@ -361,7 +450,7 @@ module tb_csr;
     raw_active <= 1'b1;
     @(posedge clk);
     read_expect(R_STATUS, 32'hD, "STATUS with sync, PRBS and raw mode");
-    raw_active <= 1'b0;
+    raw_active  <= 1'b0;
     flist_error <= 1'b1;
     @(posedge clk);
     flist_error <= 1'b0;
@@ -392,6 +481,45 @@ module tb_csr;
     check_counters("after a clear with increments");
     read_expect(R_STATUS, 32'h0, "STATUS after a clear");
 
+    // Count gated hits alone, one a cycle
+    $display("tb_csr: GATED_HITS");
+    inc.gated <= 1'b1;
+    repeat (37) @(posedge clk);
+    inc.gated <= 1'b0;
+    gated_count = 37;
+    repeat (2) @(posedge clk);
+    check_counters("after gated hits alone");
+
+    // Saturate GATED_HITS from a value deposited near the top
+    @(negedge clk);
+    u_dut.gated_hits_r = 32'hFFFF_FFF0;
+    gated_count = 64'hFFFF_FFF0;
+    read_expect(R_GATED_HITS, 32'hFFFF_FFF0, "GATED_HITS deposited");
+    inc.gated <= 1'b1;
+    repeat (15) @(posedge clk);
+    inc.gated <= 1'b0;
+    repeat (2) @(posedge clk);
+    gated_count += 15;
+    read_expect(R_GATED_HITS, 32'hFFFF_FFFF, "GATED_HITS at the top");
+    inc.gated <= 1'b1;
+    repeat (9) @(posedge clk);
+    inc.gated <= 1'b0;
+    repeat (2) @(posedge clk);
+    gated_count += 9;
+    read_expect(R_GATED_HITS, 32'hFFFF_FFFF, "GATED_HITS saturated");
+
+    // Clear GATED_HITS while it counts
+    fork
+      write_expect(R_COUNTER_CLEAR, 32'd1, 4'hF, 0, "COUNTER_CLEAR of GATED_HITS");
+      begin
+        inc.gated <= 1'b1;
+        repeat (2) @(posedge clk);
+        inc.gated <= 1'b0;
+      end
+    join
+    clear_counts();
+    check_counters("after a clear of GATED_HITS");
+
     // Saturate LEAKED with its largest increment
     $display("tb_csr: saturation");
     inc.leaked <= '1;
@@ -417,7 +545,7 @@ module tb_csr;
     write_expect(R_READBACK, {20'd0, R_ID}, 4'hF, 0, "READBACK of ID");
     write_expect(R_READBACK, {20'd0, R_LOST_HITS + 12'(4 * LEAKED_INDEX)}, 4'hF, 0,
                  "READBACK of LEAKED");
-    write_expect(R_READBACK, 32'h0000_0028, 4'hF, 1, "READBACK of an unmapped address");
+    write_expect(R_READBACK, 32'h0000_0034, 4'hF, 1, "READBACK of an unmapped address");
     write_expect(R_READBACK, {20'd0, R_READBACK}, 4'hF, 1, "READBACK of READBACK");
     write_expect(R_READBACK, {20'd0, R_COUNTER_CLEAR}, 4'hF, 1, "READBACK of COUNTER_CLEAR");
     write_expect(R_READBACK, 32'h0001_0008, 4'hF, 1, "READBACK with high address bits");
@@ -440,11 +568,41 @@ module tb_csr;
     frames.delete();
     write_expect(R_LATENCY, 32'd500, 4'hF, 0, "LATENCY");
 
+    // Read the fine-time registers and GATED_HITS back on the lane
+    $display("tb_csr: readback of the fine-time registers");
+    write_expect(R_FINE_CTRL, 32'd2, 4'hF, 0, "FINE_CTRL");
+    write_expect(R_GATE_START, 32'd768, 4'hF, 0, "GATE_START");
+    write_expect(R_GATE_LENGTH, 32'd200, 4'hF, 0, "GATE_LENGTH");
+    inc.gated <= 1'b1;
+    repeat (5) @(posedge clk);
+    inc.gated <= 1'b0;
+    repeat (2) @(posedge clk);
+    gated_count += 5;
+    svc_ready <= 1'b0;
+    write_expect(R_READBACK, {20'd0, R_FINE_CTRL}, 4'hF, 0, "READBACK of FINE_CTRL");
+    write_expect(R_READBACK, {20'd0, R_GATE_START}, 4'hF, 0, "READBACK of GATE_START");
+    write_expect(R_READBACK, {20'd0, R_GATE_LENGTH}, 4'hF, 0, "READBACK of GATE_LENGTH");
+    write_expect(R_READBACK, {20'd0, R_GATED_HITS}, 4'hF, 0, "READBACK of GATED_HITS");
+    svc_ready <= 1'b1;
+    repeat (8) @(posedge clk);
+    check(frames.size() == 4, $sformatf("%0d fine-time readback frames, expected 4", frames.size()
+          ));
+    if (frames.size() == 4) begin
+      check(frames[0] == service_t'{SVC_READBACK, 16'h028, 32'd2}, "readback frame of FINE_CTRL");
+      check(frames[1] == service_t'{SVC_READBACK, 16'h02C, 32'd768},
+            "readback frame of GATE_START");
+      check(frames[2] == service_t'{SVC_READBACK, 16'h030, 32'd200},
+            "readback frame of GATE_LENGTH");
+      check(frames[3] == service_t'{SVC_READBACK, 16'h068, expect_gated()},
+            "readback frame of GATED_HITS");
+    end
+    frames.delete();
+
     // Force one copy of each register and let the vote repair it
     $display("tb_csr: scrubbing");
     write_expect(R_COUNTER_CLEAR, 32'd1, 4'hF, 0, "COUNTER_CLEAR");
     clear_counts();
-    for (int which = 0; which < 6; which++) scrub_one(which, which % 3);
+    for (int which = 0; which < NUM_RW; which++) scrub_one(which, which % 3);
     count_cycles(20);
     check_counters("after scrubbing");
 
@@ -464,6 +622,7 @@ module tb_csr;
     repeat (4) @(posedge clk);
     check(frames.size() == 12, $sformatf("%0d monitor frames in %0d blocks", frames.size(), ticks));
     foreach (frames[i]) begin
+      check(frames[i].addr != 16'(R_GATED_HITS), "GATED_HITS in the monitor cycle");
       check(frames[i].kind == SVC_MONITOR, "monitor frame kind");
       check(frames[i].addr == 16'(R_LOST_HITS) + 16'(4 * (i % NUM_COUNTERS)), $sformatf(
             "monitor frame %0d address %03h", i, frames[i].addr));
@@ -520,6 +679,35 @@ module tb_csr;
     read_expect(R_CAL_TAG, 32'd0, "CAL_TAG after reset");
     read_expect(R_MON_PERIOD, 32'd1024, "MON_PERIOD after reset");
     check_counters("after the second reset");
+
+    // Reset the register file alone with the fine-time registers set
+    // Each reset is followed by an access in its first cycle.
+    $display("tb_csr: i_presetn with the fine-time registers set");
+    write_expect(R_FINE_CTRL, 32'd3, 4'hF, 0, "FINE_CTRL");
+    write_expect(R_GATE_START, 32'd17, 4'hF, 0, "GATE_START");
+    write_expect(R_GATE_LENGTH, 32'd99, 4'hF, 0, "GATE_LENGTH");
+    inc.gated <= 1'b1;
+    repeat (3) @(posedge clk);
+    inc.gated <= 1'b0;
+    repeat (2) @(posedge clk);
+    gated_count += 3;
+    read_expect(R_GATED_HITS, expect_gated(), "GATED_HITS before the reset");
+    reset_then_access(0, R_GATE_LENGTH, '0, 32'd1024, 0, "read of GATE_LENGTH");
+    clear_counts();
+    check(cfg.fine == '{1'b0, 1'b0, 10'd0, 11'd1024}, "fine-time settings after i_presetn");
+    read_expect(R_FINE_CTRL, 32'd0, "FINE_CTRL after reset");
+    read_expect(R_GATE_START, 32'd0, "GATE_START after reset");
+    read_expect(R_GATED_HITS, 32'd0, "GATED_HITS after reset");
+    reset_then_access(0, R_GATED_HITS, '0, 32'd0, 0, "read of GATED_HITS");
+    reset_then_access(1, R_GATE_START, 32'd1000, '0, 0, "write of GATE_START");
+    read_expect(R_GATE_START, 32'd1000, "GATE_START written in the first cycle after reset");
+    reset_then_access(1, R_GATE_LENGTH, 32'd0, '0, 1, "write of GATE_LENGTH 0");
+    read_expect(R_GATE_LENGTH, 32'd1024, "GATE_LENGTH after a rejected first write");
+    reset_then_access(1, R_FINE_CTRL, 32'd4, '0, 1, "write of FINE_CTRL bit 2");
+    reset_then_access(1, R_FINE_CTRL, 32'd1, '0, 0, "write of FINE_CTRL SEND");
+    @(negedge clk);
+    check(cfg.fine.send && !cfg.fine.gate, "SEND written in the first cycle after reset");
+    read_expect(R_FINE_CTRL, 32'd1, "FINE_CTRL written in the first cycle after reset");
 
     $display("tb_csr: %0d passed, %0d failed", passed, failed);
     $finish;
