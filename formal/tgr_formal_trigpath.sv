@@ -15,6 +15,10 @@ module tgr_formal_trigpath
     input logic [           1:0] i_window,
     input logic [           8:0] i_cal_delay,
     input logic [     TAG_W-1:0] i_cal_tag,
+    input logic                  i_send,
+    input logic                  i_gate,
+    input logic [    TIME_W-1:0] i_gate_start,
+    input logic [    TIME_W-1:0] i_gate_length,
     input logic [NUM_GROUPS-1:0] i_spl_ready,
     input logic [NUM_GROUPS-1:0] i_wk_grant,
     input logic [NUM_GROUPS-1:0] i_lnk_single,
@@ -35,116 +39,127 @@ module tgr_formal_trigpath
   localparam logic [TIMER_W-1:0] TIMER_FULL_LAST = TIMER_W'(FULL_QUEUE_BOUND);
   localparam int ROW_CHAINS = NUM_WALKS * WIN_MAX;
 
+  // Fine-time settings a trigger takes
+  typedef struct packed {
+    logic  send;
+    gate_t gate;
+  } settings_t;
+
   // Fast commands and configuration
-  logic                                  strobe;
-  logic        [           GAP_W-1:0]    gap_r;
-  config_t                               cfg;
+  logic                           strobe;
+  logic        [       GAP_W-1:0] gap_r;
+  config_t                        cfg;
 
   // Close channel
-  logic                                  close_valid;
-  logic        [           SEQ_W-1:0]    close_seq;
-  logic        [          REFS_W-1:0]    close_refs;
-  logic        [          HELD_W-1:0]    close_row;
-  logic                                  expire_close_ready;
-  logic                                  close_ready;
-  logic                                  close_take;
-  logic        [    DECIDE_DELAY-1:0]    decide_pipe_r;
-  logic        [           SEQ_W-1:0]    decide_seq_r   [DECIDE_DELAY];
-  logic        [      NUM_GROUPS-1:0]    dec_valid;
-  decide_t     [      NUM_GROUPS-1:0]    dec;
-  logic                                  done_valid;
-  logic        [           SEQ_W-1:0]    done_seq;
-  logic                                  row_free_valid;
-  logic        [          HELD_W-1:0]    row_free;
+  logic                           close_valid;
+  logic        [       SEQ_W-1:0] close_seq;
+  logic        [      REFS_W-1:0] close_refs;
+  logic        [      HELD_W-1:0] close_row;
+  logic                           expire_close_ready;
+  logic                           close_ready;
+  logic                           close_take;
+  logic        [DECIDE_DELAY-1:0] decide_pipe_r;
+  logic        [       SEQ_W-1:0] decide_seq_r       [DECIDE_DELAY];
+  logic        [  NUM_GROUPS-1:0] dec_valid;
+  decide_t     [  NUM_GROUPS-1:0] dec;
+  logic                           done_valid;
+  logic        [       SEQ_W-1:0] done_seq;
+  logic                           row_free_valid;
+  logic        [      HELD_W-1:0] row_free;
 
   // Splices and link reads of the list path
-  logic        [      NUM_GROUPS-1:0]    spl_valid;
-  list_t       [      NUM_GROUPS-1:0]    spl_list;
-  logic        [      NUM_GROUPS-1:0]    wk_valid;
-  logic        [         ENTRY_W-1:0]    wk_entry       [NUM_GROUPS];
-  logic        [         ENTRY_W-1:0]    lnk_next       [NUM_GROUPS];
-  logic        [      NUM_GROUPS-1:0]    rd_valid;
-  logic        [         ENTRY_W-1:0]    rd_entry       [NUM_GROUPS];
-  rec_t                                  rd_data        [NUM_GROUPS];
-  logic        [     COUNT_W+1:0]        expire_leak;
+  logic        [  NUM_GROUPS-1:0] spl_valid;
+  list_t       [  NUM_GROUPS-1:0] spl_list;
+  logic        [  NUM_GROUPS-1:0] wk_valid;
+  logic        [     ENTRY_W-1:0] wk_entry           [  NUM_GROUPS];
+  logic        [     ENTRY_W-1:0] lnk_next           [  NUM_GROUPS];
+  logic        [  NUM_GROUPS-1:0] rd_valid;
+  logic        [     ENTRY_W-1:0] rd_entry           [  NUM_GROUPS];
+  hit_t                           rd_data            [  NUM_GROUPS];
+  logic        [     COUNT_W+1:0] expire_leak;
 
   // Held rows and walk messages
-  logic                                  hr_valid;
-  logic        [          HELD_W-1:0]    hr_row;
-  logic                                  hr_grant;
-  held_t       [      NUM_GROUPS-1:0]    hr_data;
-  held_t                                 walk_hr_data   [NUM_GROUPS];
-  logic                                  wmsg_valid;
-  walk_msg_t                             wmsg;
-  logic                                  wmsg_ready;
+  logic                           hr_valid;
+  logic        [      HELD_W-1:0] hr_row;
+  logic                           hr_grant;
+  held_t       [  NUM_GROUPS-1:0] hr_data;
+  held_t                          walk_hr_data       [  NUM_GROUPS];
+  logic                           wmsg_valid;
+  walk_msg_t                      wmsg;
+  logic                           wmsg_ready;
 
   // Dispatch, descriptors and walk progress
-  logic                                  wd_valid;
-  walk_desc_t                            wd;
-  logic                                  wd_ready;
-  logic                                  ev_valid;
-  event_desc_t                           ev;
-  logic                                  ev_ready;
-  logic                                  served_done;
-  logic                                  trig_lost;
-  logic                                  trig_skipped;
-  logic                                  scrub;
-  logic                                  start_valid;
-  logic                                  hit_valid;
-  walk_hit_t                             hit;
-  logic                                  end_valid;
-  logic        [          WALK_W-1:0]    end_slot;
-  logic                                  end_truncated;
-  logic                                  end_corrected;
-  logic        [       NUM_WALKS-1:0]    credit;
-  logic                                  release_valid;
-  logic        [          WALK_W-1:0]    release_slot;
-  logic                                  item_valid;
-  evb_item_t                             item;
-  logic                                  event_sent;
-  logic                                  event_truncated;
+  logic                           wd_valid;
+  walk_desc_t                     wd;
+  logic                           wd_ready;
+  logic                           ev_valid;
+  event_desc_t                    ev;
+  logic                           ev_ready;
+  logic                           served_done;
+  logic                           trig_lost;
+  logic                           trig_skipped;
+  logic                           scrub;
+  logic                           start_valid;
+  logic                           hit_valid;
+  walk_hit_t                      hit;
+  logic                           end_valid;
+  logic        [      WALK_W-1:0] end_slot;
+  logic                           end_truncated;
+  logic                           end_corrected;
+  logic        [   NUM_WALKS-1:0] credit;
+  logic                           release_valid;
+  logic        [      WALK_W-1:0] release_slot;
+  logic                           item_valid;
+  evb_item_t                      item;
+  logic                           event_sent;
+  logic                           event_truncated;
+  logic                           event_gated;
 
   // Crossing state, read by the ingress only
-  logic                                  sync;
-  logic        [           SEQ_W-1:0]    seq;
-  logic        [          BCID_W-1:0]    bcid;
-  logic        [           SEQ_W-1:0]    open_span;
-  epoch_t                                epoch          [EPOCHS];
+  logic                           sync;
+  logic        [       SEQ_W-1:0] seq;
+  logic        [      BCID_W-1:0] bcid;
+  logic        [       SEQ_W-1:0] open_span;
+  epoch_t                         epoch              [      EPOCHS];
 
   // Trigger numbering
-  logic                                  cmd_trig;
-  logic                                  cmd_cal;
-  logic                                  cmd_ecr;
-  logic                                  cal_armed_r;
-  logic        [                 8:0]    cal_left_r;
-  logic        [           TAG_W-1:0]    cal_tag_r;
-  logic                                  cal_fire;
-  logic        [          L1ID_W-1:0]    l1id_r;
-  logic        [        NUMBER_W-1:0]    port_count_r;
-  logic        [        NUMBER_W-1:0]    watch_r;
-  logic        [        NUMBER_W-1:0]    cal_number;
-  logic                                  decide;
-  logic        [        NUMBER_W-1:0]    decide_count_r;
-  logic        [        NUMBER_W-1:0]    kept_count_r;
-  logic        [          LOST_W-1:0]    lost_run_r;
-  logic                                  kept;
-  logic        [        NUMBER_W-1:0]    header_count_r;
-  logic                                  header_take;
-  logic                                  trailer_take;
-  logic                                  decide_in_order;
-  logic                                  header_in_order;
+  logic                           cmd_trig;
+  logic                           cmd_cal;
+  logic                           cmd_ecr;
+  logic                           cmd_bcr;
+  settings_t                      programmed;
+  settings_t                      settings_r;
+  settings_t                      strobe_settings;
+  logic                           cal_armed_r;
+  logic        [             8:0] cal_left_r;
+  logic        [       TAG_W-1:0] cal_tag_r;
+  logic                           cal_fire;
+  logic        [      L1ID_W-1:0] l1id_r;
+  logic        [    NUMBER_W-1:0] port_count_r;
+  logic        [    NUMBER_W-1:0] watch_r;
+  logic        [    NUMBER_W-1:0] cal_number;
+  logic                           decide;
+  logic        [    NUMBER_W-1:0] decide_count_r;
+  logic        [    NUMBER_W-1:0] kept_count_r;
+  logic        [      LOST_W-1:0] lost_run_r;
+  logic                           kept;
+  logic        [    NUMBER_W-1:0] header_count_r;
+  logic                           header_take;
+  logic                           trailer_take;
+  logic                           decide_in_order;
+  logic                           header_in_order;
 
   // Trailer timing
-  logic                                  open_r;
-  logic                                  steady_r;
-  logic        [         TIMER_W-1:0]    timer_r;
-  logic        [          WALK_W-1:0]    timed_slot_r;
-  logic        [      ROW_CHAINS-1:0]    row_pushed;
-  logic        [       NUM_WALKS-1:0]    row_waits;
-  logic        [       NUM_WALKS-1:0]    slot_waited_r;
-  logic                                  queue_waited;
-  logic                                  trailer_late;
-  logic                                  trailer_late_full;
+  logic                           open_r;
+  logic                           steady_r;
+  logic        [     TIMER_W-1:0] timer_r;
+  logic        [      WALK_W-1:0] timed_slot_r;
+  logic        [  ROW_CHAINS-1:0] row_pushed;
+  logic        [   NUM_WALKS-1:0] row_waits;
+  logic        [   NUM_WALKS-1:0] slot_waited_r;
+  logic                           queue_waited;
+  logic                           trailer_late;
+  logic                           trailer_late_full;
 
   // Space strobes a crossing apart
   assign strobe = i_fc_strobe && (gap_r == GAP_FULL);
@@ -169,6 +184,10 @@ module tgr_formal_trigpath
     cfg.cal_delay      = (i_cal_delay == '0) ? 9'd1 : i_cal_delay;
     cfg.cal_tag        = i_cal_tag;
     cfg.monitor_period = 16'd1024;
+    cfg.fine.send      = i_send;
+    cfg.fine.gate      = i_gate;
+    cfg.fine.start     = i_gate_start;
+    cfg.fine.length    = GATE_W'(i_gate_length) + GATE_W'(1);
   end
 
   // Return an empty decide result for every close
@@ -318,7 +337,8 @@ module tgr_formal_trigpath
       .o_item         (item),
       .i_item_ready   (i_item_ready),
       .o_event_sent   (event_sent),
-      .o_truncated    (event_truncated)
+      .o_truncated    (event_truncated),
+      .o_gated        (event_gated)
   );
 
   // Number triggers at the fast-command port
@@ -326,8 +346,9 @@ module tgr_formal_trigpath
   // numbered after a TRIG on the same strobe. The L1ID each trigger should
   // carry is counted here from the commands alone.
   assign cmd_trig = strobe && (i_fc_cmd == FC_TRIG);
-  assign cmd_cal  = strobe && (i_fc_cmd == FC_CAL);
-  assign cmd_ecr  = strobe && (i_fc_cmd == FC_ECR);
+  assign cmd_cal = strobe && (i_fc_cmd == FC_CAL);
+  assign cmd_ecr = strobe && (i_fc_cmd == FC_ECR);
+  assign cmd_bcr = strobe && (i_fc_cmd == FC_BCR);
   assign cal_fire = strobe && cal_armed_r && (cal_left_r == 9'd1);
   assign cal_number = port_count_r + NUMBER_W'(cmd_trig);
 
@@ -354,6 +375,21 @@ module tgr_formal_trigpath
     end
   end
 
+  // Follow the active fine-time settings
+  // A core reset and every BCR strobe load the programmed ones, and every
+  // trigger of a strobe takes them after the strobe's own BCR.
+  assign programmed.send       = cfg.fine.send;
+  assign programmed.gate.on    = cfg.fine.gate;
+  assign programmed.gate.start = cfg.fine.start;
+  assign programmed.gate.stop  = GATE_W'(cfg.fine.start) + cfg.fine.length;
+  assign strobe_settings       = cmd_bcr ? programmed : settings_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cmd_bcr) begin
+      settings_r <= programmed;
+    end
+  end
+
   // Pick checked triggers
   // The proof records the watched trigger only, which stands for any trigger
   // because the solver picks its number during reset. Simulation records
@@ -364,12 +400,14 @@ module tgr_formal_trigpath
   localparam int RECORDS = 1 << NUMBER_W;
 `endif
 
-  logic [ TAG_W-1:0] port_tag_r    [RECORDS];
-  logic [L1ID_W-1:0] port_l1id_r   [RECORDS];
-  logic [ TAG_W-1:0] kept_tag_r    [RECORDS];
-  logic [L1ID_W-1:0] kept_l1id_r   [RECORDS];
-  logic              kept_skipped_r[RECORDS];
-  logic [LOST_W-1:0] kept_lost_r   [RECORDS];
+  logic      [ TAG_W-1:0] port_tag_r     [RECORDS];
+  logic      [L1ID_W-1:0] port_l1id_r    [RECORDS];
+  logic      [ TAG_W-1:0] kept_tag_r     [RECORDS];
+  logic      [L1ID_W-1:0] kept_l1id_r    [RECORDS];
+  logic                   kept_skipped_r [RECORDS];
+  logic      [LOST_W-1:0] kept_lost_r    [RECORDS];
+  settings_t              port_settings_r[RECORDS];
+  logic      [       1:0] kept_flags_r   [RECORDS];
 
   function automatic logic watched(input logic [NUMBER_W-1:0] number);
     return (RECORDS != 1) || (number == watch_r);
@@ -388,12 +426,14 @@ module tgr_formal_trigpath
   // Record triggers at the port
   always_ff @(posedge i_clk) begin
     if (cmd_trig && watched(port_count_r)) begin
-      port_tag_r[slot(port_count_r)]  <= i_fc_tag;
+      port_tag_r[slot(port_count_r)] <= i_fc_tag;
       port_l1id_r[slot(port_count_r)] <= l1id_r;
+      port_settings_r[slot(port_count_r)] <= strobe_settings;
     end
     if (cal_fire && watched(cal_number)) begin
-      port_tag_r[slot(cal_number)]  <= cal_tag_r;
+      port_tag_r[slot(cal_number)] <= cal_tag_r;
       port_l1id_r[slot(cal_number)] <= cmd_ecr ? '0 : l1id_r + L1ID_W'(cmd_trig);
+      port_settings_r[slot(cal_number)] <= strobe_settings;
     end
   end
 
@@ -401,10 +441,15 @@ module tgr_formal_trigpath
   // The decision pulse and its fields are read by hierarchical name.
   assign decide = u_trig.decide;
   assign kept = u_trig.served || u_trig.skipped;
-  assign decide_in_order = !decide || !watched(decide_count_r) ||
-      ((decide_count_r != port_count_r) &&
-       (u_trig.decide_tag == port_tag_r[slot(decide_count_r)]) &&
-       (u_trig.l1id_r == port_l1id_r[slot(decide_count_r)]));
+  assign decide_in_order = !decide || !watched(
+      decide_count_r
+  ) || ((decide_count_r != port_count_r) && (u_trig.decide_tag == port_tag_r[slot(
+      decide_count_r
+  )]) && (u_trig.l1id_r == port_l1id_r[slot(
+      decide_count_r
+  )]) && ({u_trig.staged_send_r, u_trig.staged_gate_r} == port_settings_r[slot(
+      decide_count_r
+  )]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,18 +474,26 @@ module tgr_formal_trigpath
       kept_l1id_r[slot(kept_count_r)]    <= u_trig.l1id_r;
       kept_skipped_r[slot(kept_count_r)] <= u_trig.skipped;
       kept_lost_r[slot(kept_count_r)]    <= lost_run_r;
+      kept_flags_r[slot(kept_count_r)]   <= {u_trig.staged_send_r, u_trig.staged_gate_r.on};
     end
   end
 
   // Compare headers with kept decisions
   assign header_take = item_valid && i_item_ready && (item.kind == ITEM_HEADER);
   assign trailer_take = item_valid && i_item_ready && (item.kind == ITEM_TRAILER);
-  assign header_in_order = !header_take || !watched(header_count_r) ||
-      ((header_count_r != kept_count_r) &&
-       (item.header.tag == kept_tag_r[slot(header_count_r)]) &&
-       (item.header.l1id == kept_l1id_r[slot(header_count_r)]) &&
-       (item.header.skipped == kept_skipped_r[slot(header_count_r)]) &&
-       (item.header.lost == kept_lost_r[slot(header_count_r)]));
+  assign header_in_order = !header_take || !watched(
+      header_count_r
+  ) || ((header_count_r != kept_count_r) && (item.header.tag == kept_tag_r[slot(
+      header_count_r
+  )]) && (item.header.l1id == kept_l1id_r[slot(
+      header_count_r
+  )]) && (item.header.skipped == kept_skipped_r[slot(
+      header_count_r
+  )]) && (item.header.lost == kept_lost_r[slot(
+      header_count_r
+  )]) && ({item.header.send, item.header.gate} == kept_flags_r[slot(
+      header_count_r
+  )]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -458,29 +511,30 @@ module tgr_formal_trigpath
   localparam int ITEM_W = $bits(evb_item_t);
   localparam int DESC_PTR_W = $clog2(TQ_DEPTH + SKIP_DEPTH);
 
-  logic        [NUMBER_W-1:0] probe;
-  logic        [NUMBER_W-1:0] probe_r;
-  logic        [NUMBER_W-1:0] pending;
-  logic        [NUMBER_W-1:0] probe_offset;
-  logic        [         1:0] skid_state;
-  evb_item_t                  skid_main;
-  evb_item_t                  skid_spare;
-  logic                       main_header;
-  logic                       spare_header;
-  logic        [NUMBER_W-1:0] skid_headers;
-  logic        [         1:0] ev_state;
-  event_desc_t                ev_main;
-  event_desc_t                ev_spare;
-  logic        [NUMBER_W-1:0] ev_count;
-  logic        [NUMBER_W-1:0] ev_skipped;
-  logic        [NUMBER_W-1:0] queue_offset;
-  logic        [NUMBER_W-1:0] desc_count;
+  logic        [  NUMBER_W-1:0] probe;
+  logic        [  NUMBER_W-1:0] probe_r;
+  logic        [  NUMBER_W-1:0] pending;
+  settings_t                    pending_settings;
+  logic        [  NUMBER_W-1:0] probe_offset;
+  logic        [           1:0] skid_state;
+  evb_item_t                    skid_main;
+  evb_item_t                    skid_spare;
+  logic                         main_header;
+  logic                         spare_header;
+  logic        [  NUMBER_W-1:0] skid_headers;
+  logic        [           1:0] ev_state;
+  event_desc_t                  ev_main;
+  event_desc_t                  ev_spare;
+  logic        [  NUMBER_W-1:0] ev_count;
+  logic        [  NUMBER_W-1:0] ev_skipped;
+  logic        [  NUMBER_W-1:0] queue_offset;
+  logic        [  NUMBER_W-1:0] desc_count;
   logic        [DESC_PTR_W-1:0] desc_read;
   logic        [DESC_PTR_W-1:0] desc_write;
-  event_desc_t                desc_probe;
-  logic        [NUMBER_W-1:0] desc_skipped;
-  logic        [NUMBER_W-1:0] events_open;
-  logic        [        18:0] order_invariants;
+  event_desc_t                  desc_probe;
+  logic        [  NUMBER_W-1:0] desc_skipped;
+  logic        [  NUMBER_W-1:0] events_open;
+  logic        [          18:0] order_invariants;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -496,26 +550,29 @@ module tgr_formal_trigpath
   assign probe = header_count_r + probe_r[5:0];
 `endif
 
-  assign pending      = NUMBER_W'(u_trig.trig_pend_r) + NUMBER_W'(u_trig.cal_pend_r);
-  assign skid_state   = u_evb.u_out.state_r;
-  assign skid_main    = evb_item_t'(u_evb.u_out.main_r[ITEM_W-1:0]);
-  assign skid_spare   = evb_item_t'(u_evb.u_out.spare_r[ITEM_W-1:0]);
-  assign main_header  = (skid_state != 2'd0) && (skid_main.kind == ITEM_HEADER);
+  assign pending = NUMBER_W'(u_trig.trig_pend_r) + NUMBER_W'(u_trig.cal_pend_r);
+
+  // Pending triggers have their settings staged one cycle after the strobe
+  assign pending_settings = u_trig.step_r[1] ? {u_trig.send, u_trig.gate} :
+      {u_trig.staged_send_r, u_trig.staged_gate_r};
+  assign skid_state = u_evb.u_out.state_r;
+  assign skid_main = evb_item_t'(u_evb.u_out.main_r[ITEM_W-1:0]);
+  assign skid_spare = evb_item_t'(u_evb.u_out.spare_r[ITEM_W-1:0]);
+  assign main_header = (skid_state != 2'd0) && (skid_main.kind == ITEM_HEADER);
   assign spare_header = (skid_state == 2'd2) && (skid_spare.kind == ITEM_HEADER);
   assign skid_headers = NUMBER_W'(main_header) + NUMBER_W'(spare_header);
-  assign ev_state     = u_trig.u_ev_out.state_r;
-  assign ev_main      = event_desc_t'(u_trig.u_ev_out.main_r);
-  assign ev_spare     = event_desc_t'(u_trig.u_ev_out.spare_r);
-  assign ev_count     = NUMBER_W'(ev_state != 2'd0) + NUMBER_W'(ev_state == 2'd2);
+  assign ev_state = u_trig.u_ev_out.state_r;
+  assign ev_main = event_desc_t'(u_trig.u_ev_out.main_r);
+  assign ev_spare = event_desc_t'(u_trig.u_ev_out.spare_r);
+  assign ev_count = NUMBER_W'(ev_state != 2'd0) + NUMBER_W'(ev_state == 2'd2);
   assign ev_skipped   = NUMBER_W'((ev_state != 2'd0) && ev_main.skipped) +
       NUMBER_W'((ev_state == 2'd2) && ev_spare.skipped);
-  assign desc_count   = NUMBER_W'(u_trig.u_descriptor.count_r);
-  assign desc_read    = u_trig.u_descriptor.rd_ptr_r;
-  assign desc_write   = u_trig.u_descriptor.wr_ptr_r;
+  assign desc_count = NUMBER_W'(u_trig.u_descriptor.count_r);
+  assign desc_read = u_trig.u_descriptor.rd_ptr_r;
+  assign desc_write = u_trig.u_descriptor.wr_ptr_r;
   assign probe_offset = probe - header_count_r - skid_headers;
   assign queue_offset = probe_offset - ev_count;
-  assign desc_probe   = event_desc_t'(u_trig.u_descriptor.mem_r[desc_read +
-      DESC_PTR_W'(queue_offset)]);
+  assign desc_probe = event_desc_t'(u_trig.u_descriptor.mem_r[desc_read+DESC_PTR_W'(queue_offset)]);
 
   // Count skipped descriptors and served events past the queue
   always_comb begin
@@ -540,10 +597,10 @@ module tgr_formal_trigpath
 
   function automatic logic header_matches(input event_desc_t header,
                                           input logic [NUMBER_W-1:0] number);
-    return (header.tag == kept_tag_r[slot(number)]) &&
-        (header.l1id == kept_l1id_r[slot(number)]) &&
+    return (header.tag == kept_tag_r[slot(number)]) && (header.l1id == kept_l1id_r[slot(number)]) &&
         (header.skipped == kept_skipped_r[slot(number)]) &&
-        (header.lost == kept_lost_r[slot(number)]);
+        (header.lost == kept_lost_r[slot(number)]) &&
+        ({header.send, header.gate} == kept_flags_r[slot(number)]);
   endfunction
 
   always_comb begin
@@ -554,15 +611,18 @@ module tgr_formal_trigpath
     order_invariants[2] = !u_trig.cal_pend_r || (u_trig.step_r != '0);
     order_invariants[3] = port_count_r - decide_count_r == pending;
     order_invariants[4] = (u_trig.cal_armed_r == cal_armed_r) &&
-        (!cal_armed_r || ((u_trig.cal_count_r == cal_left_r) && (u_trig.cal_tag_r == cal_tag_r)));
+        (!cal_armed_r || ((u_trig.cal_count_r == cal_left_r) && (u_trig.cal_tag_r == cal_tag_r))) &&
+        ({u_trig.send, u_trig.gate} == settings_r);
     order_invariants[5] = l1id_r == u_trig.l1id_r + L1ID_W'(pending);
     order_invariants[6] = !(u_trig.trig_pend_r && (probe == decide_count_r)) ||
         ((port_tag_r[slot(probe)] == u_trig.trig_tag_r) &&
-         (port_l1id_r[slot(probe)] == u_trig.l1id_r));
+         (port_l1id_r[slot(probe)] == u_trig.l1id_r) &&
+         (port_settings_r[slot(probe)] == pending_settings));
     order_invariants[7] = !(u_trig.cal_pend_r &&
                             (probe == decide_count_r + NUMBER_W'(u_trig.trig_pend_r))) ||
         ((port_tag_r[slot(probe)] == u_trig.cal_fire_tag_r) &&
-         (port_l1id_r[slot(probe)] == u_trig.l1id_r + L1ID_W'(u_trig.trig_pend_r)));
+        (port_l1id_r[slot(probe)] == u_trig.l1id_r + L1ID_W'(u_trig.trig_pend_r)) &&
+        (port_settings_r[slot(probe)] == pending_settings));
 
     // Kept decisions wait in the descriptor queue or one of the output skids
     order_invariants[8] = kept_count_r - header_count_r == desc_count + ev_count + skid_headers;
@@ -659,19 +719,19 @@ module tgr_formal_trigpath
   localparam int DEC_PTR_W = $clog2(CLOSE_DEPTH);
   localparam int DEC_COUNT_W = $clog2(CLOSE_DEPTH + 1);
 
-  logic [WALK_W-1:0] open_slot;
-  logic              open_walk;
+  logic [    WALK_W-1:0] open_slot;
+  logic                  open_walk;
   logic [NUM_GROUPS-1:0] engine_idle;
   logic [NUM_GROUPS-1:0] lists_empty;
-  logic              queues_empty;
-  logic              trailer_queued;
-  logic              rows_held;
+  logic                  queues_empty;
+  logic                  trailer_queued;
+  logic                  rows_held;
   logic [ NUM_WALKS-1:0] rows_left;
   logic [ NUM_WALKS-1:0] waiting_walk;
   logic [ NUM_WALKS-1:0] walk_sane;
-  logic [     WALK_W:0] walks_waiting;
-  logic [ WALK_W-1:0] next_slot;
-  logic [      15:0] trailer_invariants;
+  logic [      WALK_W:0] walks_waiting;
+  logic [    WALK_W-1:0] next_slot;
+  logic [          15:0] trailer_invariants;
 
   assign open_slot = u_evb.slot_r;
   assign open_walk = (u_evb.state_r == 2'd1) || (u_evb.state_r == 2'd2);
@@ -683,10 +743,10 @@ module tgr_formal_trigpath
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_idle
     always_comb begin
-      held_t                  held_word;
-      held_t                  held_read;
-      decide_t                decide_word;
-      logic [DEC_PTR_W-1:0]   offset;
+      held_t                   held_word;
+      held_t                   held_read;
+      decide_t                 decide_word;
+      logic    [DEC_PTR_W-1:0] offset;
       engine_idle[g] = (u_walk.g_engine[g].u_engine.live_r == '0) &&
           (u_walk.g_engine[g].u_engine.busy_r == '0) &&
           (u_walk.g_engine[g].u_engine.u_issue.count_r == '0) &&
@@ -880,7 +940,8 @@ module tgr_formal_trigpath
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide |-> (decide_count_r != port_count_r) &&
       (u_trig.decide_tag == port_tag_r[decide_count_r]) &&
-      (u_trig.l1id_r == port_l1id_r[decide_count_r]))
+      (u_trig.l1id_r == port_l1id_r[decide_count_r]) &&
+      ({u_trig.staged_send_r, u_trig.staged_gate_r} == port_settings_r[decide_count_r]))
   else $error("tgr_formal_trigpath: decision %0d out of trigger order", decide_count_r);
 
   a_header_in_order :
@@ -889,7 +950,8 @@ module tgr_formal_trigpath
       (item.header.tag == kept_tag_r[header_count_r]) &&
       (item.header.l1id == kept_l1id_r[header_count_r]) &&
       (item.header.skipped == kept_skipped_r[header_count_r]) &&
-      (item.header.lost == kept_lost_r[header_count_r]))
+      (item.header.lost == kept_lost_r[header_count_r]) &&
+      ({item.header.send, item.header.gate} == kept_flags_r[header_count_r]))
   else $error("tgr_formal_trigpath: header %0d out of trigger order", header_count_r);
 
   a_order_invariants :

@@ -18,6 +18,7 @@ module tb_formal_trig;
   int unsigned skipped_headers;
   int unsigned lost_triggers;
   int unsigned calibrations;
+  int unsigned flagged_headers;
   logic fill;
   int unsigned stall_chance;
 
@@ -36,6 +37,10 @@ module tb_formal_trig;
   logic [1:0] window;
   logic [8:0] cal_delay;
   logic [TAG_W-1:0] cal_tag;
+  logic send;
+  logic gate;
+  logic [TIME_W-1:0] gate_start;
+  logic [TIME_W-1:0] gate_length;
   logic [NUM_GROUPS-1:0] spl_ready;
   logic [NUM_GROUPS-1:0] wk_grant;
   logic [NUM_GROUPS-1:0] lnk_single;
@@ -44,22 +49,26 @@ module tb_formal_trig;
   logic item_ready;
 
   tgr_formal_trigpath u_harness (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_fc_strobe (fc_strobe),
-      .i_fc_cmd    (fc_cmd),
-      .i_fc_tag    (fc_tag),
-      .i_latency   (latency),
-      .i_window    (window),
-      .i_cal_delay (cal_delay),
-      .i_cal_tag   (cal_tag),
-      .i_spl_ready (spl_ready),
-      .i_wk_grant  (wk_grant),
-      .i_lnk_single(lnk_single),
-      .i_lnk_double(lnk_double),
-      .i_rd_grant  (rd_grant),
-      .i_item_ready(item_ready),
-      .i_watch     ('0)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_fc_strobe  (fc_strobe),
+      .i_fc_cmd     (fc_cmd),
+      .i_fc_tag     (fc_tag),
+      .i_latency    (latency),
+      .i_window     (window),
+      .i_cal_delay  (cal_delay),
+      .i_cal_tag    (cal_tag),
+      .i_send       (send),
+      .i_gate       (gate),
+      .i_gate_start (gate_start),
+      .i_gate_length(gate_length),
+      .i_spl_ready  (spl_ready),
+      .i_wk_grant   (wk_grant),
+      .i_lnk_single (lnk_single),
+      .i_lnk_double (lnk_double),
+      .i_rd_grant   (rd_grant),
+      .i_item_ready (item_ready),
+      .i_watch      ('0)
   );
 
   // Return true with a chance of percent in 100
@@ -95,6 +104,14 @@ module tb_formal_trig;
     return 2'($urandom);
   endfunction
 
+  // Draw the fine-time settings
+  task automatic draw_fine();
+    send        = 1'($urandom);
+    gate        = 1'($urandom);
+    gate_start  = TIME_W'($urandom);
+    gate_length = TIME_W'($urandom);
+  endtask
+
   // Draw one cycle of stimulus
   // Even seeds also stop the encoder for 800 cycles now and then, long
   // enough for the skip queue to fill and triggers to be lost. In the fill
@@ -123,6 +140,9 @@ module tb_formal_trig;
       window    = draw_window();
       cal_delay = 9'(1 + ($urandom % (fill ? 3 : 12)));
     end
+    if (chance(fill ? 10 : 2)) begin
+      draw_fine();
+    end
   endtask
 
   // Clock
@@ -139,7 +159,11 @@ module tb_formal_trig;
       skipped_headers <= 0;
       lost_triggers   <= 0;
       calibrations    <= 0;
+      flagged_headers <= 0;
     end else begin
+      flagged_headers <= flagged_headers + 32'(u_harness.header_take &&
+                                               (u_harness.item.header.send ||
+                                                u_harness.item.header.gate));
       headers <= headers + 32'(u_harness.header_take);
       served_trailers <= served_trailers + 32'(u_harness.trailer_take && u_harness.open_r);
       skipped_headers <= skipped_headers +
@@ -190,6 +214,7 @@ module tb_formal_trig;
     latency = 2'($urandom);
     window = draw_window();
     cal_delay = 9'(1 + ($urandom % 12));
+    draw_fine();
     rst_n = 1'b0;
     draw();
     $display("tb_formal_trig: seed %0d, encoder stalls %0d %%, %0d cycles", seed, stall_percent,
@@ -223,9 +248,11 @@ module tb_formal_trig;
              queue_full_cycles, row_wait_cycles);
 
     // Check that every kind of event was seen
-    if ((served_trailers == 0) || (skipped_headers == 0) || (calibrations == 0)) begin
-      $display("tb_formal_trig: FAIL, %0d served trailers, %0d skipped headers, %0d calibrations",
-               served_trailers, skipped_headers, calibrations);
+    if ((served_trailers == 0) || (skipped_headers == 0) || (calibrations == 0) ||
+        (flagged_headers == 0)) begin
+      $display(
+          "tb_formal_trig: FAIL, %0d served trailers, %0d skipped headers, %0d calibrations, %0d headers with SEND or GATE",
+          served_trailers, skipped_headers, calibrations, flagged_headers);
       $fatal(1);
     end
 
