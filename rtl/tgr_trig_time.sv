@@ -336,9 +336,10 @@ module tgr_trig_time
   else $error("tgr_trig_time: active fine-time settings differ from the loaded ones");
 
   a_gate_stop :
-  assert property (@(posedge i_clk) active_load |=>
-      {1'b0, o_gate.stop} == {1'b0, o_gate.start} + $past(
-      {1'b0, i_cfg_fine.length}
+  assert property (@(posedge i_clk) active_load |=> o_gate.stop == GATE_W'($past(
+      i_cfg_fine.start
+  )) + $past(
+      i_cfg_fine.length
   ))
   else $error("tgr_trig_time: active gate end is not start plus length");
 
