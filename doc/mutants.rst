@@ -100,7 +100,7 @@ Column     Contents
 id         mutant name, also the name of its copy under ``build/mutants``
 unit       unit that owns the file
 file       RTL file, relative to the repository
-line       line number at the time of the draw
+line       line of the statement in the current RTL
 kind       ``control`` or ``datapath``
 operator   operator from the list above
 old        the original line, stripped of its indentation
@@ -108,6 +108,13 @@ new        the mutated line, stripped of its indentation
 test       test of ``dv/tests.list`` that is expected to kill the mutant
 status     blank, ``waived: REASON`` or ``equivalent: REASON``
 =========  ===============================================================
+
+Line numbers follow their statement across edits of the RTL. When an edit
+moves a statement, the line of its row is moved with it, because the runner
+plants the fault at the match nearest to the recorded line and the same
+statement can occur more than once in a file (``out_push  = 1'b1;`` occurs
+three times in ``tgr_evb.sv``). The old and new text of a row are never
+changed.
 
 The ``test`` column defaults to the unit's own test. A unit without a test of
 its own name gets the first test whose file list contains the file, including
