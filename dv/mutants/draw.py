@@ -382,6 +382,17 @@ def default_test(unit, relpath):
     return unit
 
 
+def changed_lines(relpath, revision):
+    """Line numbers of a file that were added or changed since a git revision."""
+    result = subprocess.run(["git", "diff", "--no-color", "-U0", revision, "--", relpath],
+                            cwd=ROOT, stdout=subprocess.PIPE, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        first = int(match.group(1))
+        numbers.update(range(first, first + int(match.group(2) or 1)))
+    return numbers
+
+
 def shuf(entries, count, seed):
     if count <= 0 or not entries:
         return []
@@ -421,6 +432,9 @@ def main():
     parser.add_argument("--files", default="",
                         help="space-separated RTL files without rows, added to units that have "
                              "rows (with --append)")
+    parser.add_argument("--since", default="",
+                        help="git revision: draw only lines added or changed since it, also in "
+                             "units that have rows (with --append)")
     args = parser.parse_args()
 
     # Read the existing table
@@ -432,6 +446,9 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#")][1:]
     drawn = {row[1] for row in existing}
+    taken = {(row[2], row[3]) for row in existing}
+    if args.since and (not args.append or args.files or args.replace):
+        sys.exit("draw: --since needs --append and cannot go with --files or --replace")
 
     # Check that every added file is new to a drawn unit
     new_files = {os.path.normpath(relpath) for relpath in args.files.split()}
@@ -453,7 +470,6 @@ def main():
         existing = [row for row in existing if row[0] != args.replace]
         args.units, kinds, args.count = gone[0][1], (gone[0][4],), 1
         drawn.discard(gone[0][1])
-        taken = {(row[2], row[3]) for row in existing}
 
     # Collect candidates per unit and kind
     files = sorted(path for path in glob.glob(os.path.join(ROOT, "rtl", "tgr_*.sv"))
@@ -477,6 +493,12 @@ def main():
         if new_files:
             if relpath not in new_files:
                 continue
+        elif args.since:
+            if wanted and unit not in wanted:
+                continue
+            changed = changed_lines(relpath, args.since)
+            found = [entry for entry in found
+                     if entry[0] in changed and (relpath, str(entry[0])) not in taken]
         elif (wanted and unit not in wanted) or unit in drawn:
             continue
         for number, kind, text in found:
@@ -500,7 +522,7 @@ def main():
         sizes = {unit: len(entries) for unit, entries in pool[kind].items()}
 
         # Share an added draw over every unit, so a new unit gets its part of the count
-        if args.append and not args.replace:
+        if args.append and not args.replace and not args.since:
             sizes = every[kind]
         for unit, share in sorted(shares(sizes, count).items()):
             if unit in pool[kind]:
