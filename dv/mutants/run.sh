@@ -4,7 +4,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-jobs=$(($(nproc) / 2))
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
 units=""
 table=dv/mutants/mutants.tsv
 
@@ -32,6 +32,9 @@ if ! command -v verilator > /dev/null; then
 fi
 
 mkdir -p build/mutants
+
+# Build every copy in its own folder, since a shared test build would mix the mutants
+unset TGR_TEST_BUILD
 
 # Prove the survivors marked equivalent
 for proof in dv/mutants/equivalent/*.eqy; do
