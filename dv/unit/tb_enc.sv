@@ -7,6 +7,7 @@ module tb_enc;
   localparam int PAYLOAD_W = 64;
   localparam int LONGEST_CODE = 69;
   localparam int LONG_REPEATS = 16;
+  localparam int STALL_ROUNDS = 100000;
 
   // Allow six cycles on top of the packer cycles of a burst, from queueing
   // its items to taking its last word. The skid, the two stages, the output
@@ -615,6 +616,37 @@ module tb_enc;
     drain();
   endtask
 
+  // Hold split codes behind a stalled output
+  task automatic test_split_stall(int events);
+    event_t event_data;
+    int hit_count;
+    int rounds;
+    logic [PIXELS-1:0] hitmap;
+    $display("tb_enc: %0d events of codes longer than a word, output stalled in bursts", events);
+    for (int n = 0; n < events; n++) begin
+      event_data = new_event(1'b1, 1'($urandom));
+      hit_count  = $urandom_range(1, 6);
+      for (int hit = 0; hit < hit_count; hit++) begin
+        hitmap = $urandom_range(0, 1) ? '1 : draw_hitmap();
+        add_hit(event_data, hitmap);
+      end
+      void'(queue_event(event_data));
+    end
+
+    // Alternate stalls and full rate until every word is out
+    rounds = 0;
+    while ((items.size() != 0 || expected_words.size() != 0) && rounds < STALL_ROUNDS) begin
+      set_rates(100, 0);
+      repeat ($urandom_range(2, 30)) @(posedge clk);
+      set_rates(100, 100);
+      repeat ($urandom_range(1, 12)) @(posedge clk);
+      rounds++;
+    end
+    check(rounds < STALL_ROUNDS, $sformatf("words left after %0d stalls", rounds));
+    $display("tb_enc: %0d stalls, %0d words checked", rounds, words_checked);
+    drain();
+  endtask
+
   // Send events with both flags clear, as in release 1.0
   task automatic test_release(int events);
     int packer_cycles;
@@ -660,6 +692,7 @@ module tb_enc;
       "release": test_release(events);
       "long": test_long();
       "mixed": test_mixed(events);
+      "split_stall": test_split_stall(events);
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
