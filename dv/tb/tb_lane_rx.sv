@@ -165,11 +165,13 @@ module tb_lane_rx
     logic [1:0] pixels;
     logic [PIXELS-1:0] hitmap;
     logic [31:0] tot;
+    logic [FINE_W-1:0] fine;
     rec_t rec;
     position = 0;
     for (int n = 0; n < current.hit_count; n++) begin
       offset = int'(pull(position, OFFSET_W));
       addr   = ADDR_W'(pull(position, ADDR_W));
+      fine   = current.send ? FINE_W'(pull(position, FINE_W)) : '0;
       root   = 2'(pull(position, 2));
       hitmap = 0;
 
@@ -194,11 +196,12 @@ module tb_lane_rx
       for (int i = 0; i < PIXELS; i++) begin
         if (hitmap[i]) tot[4*i+:4] = 4'(pull(position, TOT_W));
       end
+      rec.fine = fine;
       rec.addr = addr;
       rec.hitmap = hitmap;
       rec.tot = tot;
       rec.stamp = 0;
-      current.hits.push_back(make_key(offset, rec));
+      current.hits.push_back(make_key(offset, rec, current.send));
     end
 
     // Check the padding and the block count
@@ -284,7 +287,8 @@ module tb_lane_rx
         end
         BT_HEADER: begin
           check(!in_event, "header inside an event");
-          check(payload[63:50] == 0, $sformatf("header with payload %016h", payload));
+          check(payload[63:54] == 0 && payload[51:50] == 0, $sformatf(
+                "header with payload %016h", payload));
           current = new();
           current.tag = payload[12:8];
           current.bcid = payload[21:13];
@@ -292,6 +296,8 @@ module tb_lane_rx
           current.window = int'(payload[40:38]);
           current.skipped = payload[41];
           current.lost = int'(payload[49:42]);
+          current.send = payload[52];
+          current.gate = payload[53];
           current.header_cycle = cycle;
           stream.delete();
           data_blocks = 0;
@@ -339,8 +345,8 @@ module tb_lane_rx
       // Discard an event cut by the core reset and take the next idle from all ones
       if (in_event) begin
         cut_events++;
-        info($sformatf("core reset cuts event L1ID %0d after %0d data blocks", current.l1id,
-                       data_blocks));
+        info($sformatf(
+             "core reset cuts event L1ID %0d after %0d data blocks", current.l1id, data_blocks));
       end
       descrambler = '1;
       expect_idle = 1;

@@ -25,6 +25,12 @@ module tb_matrix
   int extra_crossings = 0;
   int fixed_drain = -1;
 
+  // Range of the fine time of random records
+  // One record in FINE_EDGE_EVERY takes an end of the range, so that both
+  // ends appear in every run.
+  int fine_low = 0;
+  int fine_high = FINE_MAX;
+
   // Per-port queues in release order, directed records first
   queued_t queue[NUM_PORTS][$];
   rec_t directed[NUM_PORTS][$];
@@ -37,9 +43,16 @@ module tb_matrix
     foreach (o_record[p]) o_record[p] = '0;
   end
 
+  // Draw a fine time
+  function automatic logic [FINE_W-1:0] draw_fine();
+    if (urange(1, FINE_EDGE_EVERY) == 1) return FINE_W'(urange(0, 1) ? fine_high : fine_low);
+    return FINE_W'(urange(fine_low, fine_high));
+  endfunction
+
   // Build one random record of the current crossing
   function automatic rec_t make_record(logic [BCID_W-1:0] stamp);
     rec_t rec;
+    rec.fine = draw_fine();
     rec.addr = ADDR_W'(urange(0, REGIONS - 1));
     rec.hitmap = PIXELS'(urange(1, 255));
     rec.tot = $urandom;
@@ -59,6 +72,30 @@ module tb_matrix
     while (position > 0 && queue[port][position-1].release_cycle > release_cycle) position--;
     queue[port].insert(position, item);
     generated++;
+  endfunction
+
+  // Queue a record with a chosen fine time on a chosen port
+  // The record is offered from release_cycle on, behind the records of its
+  // port released no later. A stamp is the BCID of a crossing
+  // (tb_fast_cmd.chip_bcid at its strobe).
+  function automatic rec_t offer_record(int port, logic [BCID_W-1:0] stamp, logic [FINE_W-1:0] fine,
+                                        longint unsigned release_cycle);
+    rec_t rec;
+    rec = make_record(stamp);
+    rec.fine = fine;
+    rec.addr = ADDR_W'(port * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
+    add_record(rec, release_cycle);
+    return rec;
+  endfunction
+
+  // Offer a record on a chosen port ahead of every random record
+  function automatic rec_t offer_now(int port, logic [BCID_W-1:0] stamp, logic [FINE_W-1:0] fine);
+    rec_t rec;
+    rec = make_record(stamp);
+    rec.fine = fine;
+    rec.addr = ADDR_W'(port * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
+    directed[port].push_back(rec);
+    return rec;
   endfunction
 
   // Inject hits of one crossing

@@ -27,6 +27,8 @@ package tb_model_pkg;
     bit received;
     bit closed;
     bit is_cal;
+    fine_cfg_t fine;
+    longint unsigned clears_at;
     longint unsigned strobe_cycle;
     longint unsigned close_cycle;
   endclass
@@ -61,6 +63,9 @@ package tb_model_pkg;
     longint unsigned corrected_events;
     longint unsigned single_flips;
     longint unsigned double_flips;
+    longint unsigned gated_hits;
+    longint unsigned gated_short;
+    longint unsigned gated_extra;
   } tally_t;
 
   // Cover points seen by the model
@@ -88,6 +93,15 @@ package tb_model_pkg;
     longint unsigned raw_pairs_after_reset;
     longint unsigned bcr_in_old_schedule;
     longint unsigned most_refs;
+    longint unsigned fine_events;
+    longint unsigned gate_events;
+    longint unsigned skipped_with_flags;
+    longint unsigned gated_seen;
+    longint unsigned all_gated_events;
+    longint unsigned fine_edge_hits;
+    longint unsigned gate_edge_hits;
+    longint unsigned gate_past_window;
+    longint unsigned fine_changes_in_flight;
   } points_t;
 
   class tb_model;
@@ -99,6 +113,7 @@ package tb_model_pkg;
     int prog_cal_tag;
     logic [31:0] prog_lane_ctrl;
     int prog_mon_period;
+    fine_cfg_t prog_fine;
 
     // Crossing state
     bit synced;
@@ -109,6 +124,7 @@ package tb_model_pkg;
     longint close_ptr;
     int act_latency;
     int act_window;
+    fine_cfg_t act_fine;
     int old_age;
     int old_left;
     logic [L1ID_W-1:0] l1id;
@@ -160,6 +176,7 @@ package tb_model_pkg;
     longint unsigned skipped_slack;
     longint unsigned truncated_slack;
     longint unsigned lost_slack;
+    longint unsigned gated_slack;
     longint unsigned clears;
 
     // Monitor frames may still be queued after monitoring was turned off
@@ -203,6 +220,7 @@ package tb_model_pkg;
       prog_cal_tag = 0;
       prog_lane_ctrl = 0;
       prog_mon_period = 1024;
+      prog_fine = FINE_RESET;
       clear_counters();
       cut_service_queue();
       monitor_lingering = 0;
@@ -218,11 +236,11 @@ package tb_model_pkg;
       apb_reset_cycle = cycle;
       if (later_cycle) return;
       reset_cycle = cycle;
-      reset_raw = lane_raw;
+      reset_raw   = lane_raw;
       reset_bound = lane_frames;
-      reset_sent = 0;
-      reset_open = 1;
-      reset_due = 0;
+      reset_sent  = 0;
+      reset_open  = 1;
+      reset_due   = 0;
       foreach (readbacks[i]) begin
         if (!readbacks[i].before_reset) points.frames_kept_at_reset++;
         readbacks[i].before_reset = 1;
@@ -294,6 +312,7 @@ package tb_model_pkg;
       close_ptr = seq + 1;
       act_latency = prog_latency;
       act_window = prog_window;
+      act_fine = prog_fine;
       old_age = act_latency + act_window - 1;
       old_left = 0;
       cal_armed = 0;
@@ -306,6 +325,11 @@ package tb_model_pkg;
         readbacks[i].may_lose = 1;
       end
       reset_due = 0;
+
+      // A walk cut by the reset may have counted some of its gated hits
+      foreach (pending[i]) begin
+        if (pending[i].verdict != MUST_SKIP) tally.gated_extra += gated_in_window(pending[i]);
+      end
       store.delete();
       entries_held = 0;
       refs.delete();
@@ -351,6 +375,31 @@ package tb_model_pkg;
       count = 0;
       foreach (readbacks[i]) begin
         if (!readbacks[i].before_reset) count++;
+      end
+      return count;
+    endfunction
+
+    // Stored records of a trigger's window that its gate removes
+    function int gated_in_window(tb_trigger trig);
+      int count;
+      count = 0;
+      if (!trig.fine.gate) return 0;
+      for (longint c = trig.first_seq; c <= trig.last_seq; c++) begin
+        if (store.exists(c)) begin
+          foreach (store[c][i]) begin
+            if (!gate_passes(trig.fine, int'(c - trig.first_seq), store[c][i].fine)) count++;
+          end
+        end
+      end
+      return count;
+    endfunction
+
+    // Gated hits that events in flight may already have counted
+    function longint unsigned gated_in_flight();
+      longint unsigned count;
+      count = 0;
+      foreach (pending[i]) begin
+        if (pending[i].verdict != MUST_SKIP) count += longint'(gated_in_window(pending[i]));
       end
       return count;
     endfunction
@@ -457,6 +506,8 @@ package tb_model_pkg;
       trig.last_seq = seq - act_latency;
       trig.l1id = l1id;
       trig.l1id_known = l1id_known;
+      trig.fine = act_fine;
+      trig.clears_at = clears;
       trig.strobe_cycle = cycle;
       l1id = l1id + 1'b1;
 
@@ -504,7 +555,11 @@ package tb_model_pkg;
           if (verbose) begin
             info($sformatf(
                  "crossing %0d covered by %0d possibly served triggers, the last one with LATENCY %0d WINDOW %0d",
-                 c, refs[c], act_latency, act_window));
+                 c,
+                 refs[c],
+                 act_latency,
+                 act_window
+                 ));
           end
         end
       end
@@ -582,6 +637,8 @@ package tb_model_pkg;
         end
         act_latency = new_latency;
         act_window  = new_window;
+        if (act_fine != prog_fine && pending.size() > 0) points.fine_changes_in_flight++;
+        act_fine = prog_fine;
         if (!synced) begin
           synced = 1;
           sync_change_cycle = cycle;
@@ -642,8 +699,9 @@ package tb_model_pkg;
     function bit readable(logic [31:0] addr);
       case (addr)
         REG_ID, REG_STATUS, REG_LATENCY, REG_WINDOW, REG_CAL_DELAY, REG_CAL_TAG, REG_LANE_CTRL,
-        REG_MON_PERIOD, REG_LOST_HITS, REG_LATE_HITS, REG_TRIG_LOST, REG_SKIPPED, REG_EVENTS,
-        REG_CORRECTED, REG_UNCORRECTABLE, REG_LEAKED, REG_TRUNCATED, REG_SCRUBBED:
+        REG_MON_PERIOD, REG_FINE_CTRL, REG_GATE_START, REG_GATE_LENGTH, REG_LOST_HITS,
+        REG_LATE_HITS, REG_TRIG_LOST, REG_SKIPPED, REG_EVENTS, REG_CORRECTED, REG_UNCORRECTABLE,
+        REG_LEAKED, REG_TRUNCATED, REG_SCRUBBED, REG_GATED_HITS:
         return 1;
         default: return 0;
       endcase
@@ -667,9 +725,12 @@ package tb_model_pkg;
         REG_CAL_TAG: value = prog_cal_tag;
         REG_LANE_CTRL: value = prog_lane_ctrl;
         REG_MON_PERIOD: value = prog_mon_period;
+        REG_FINE_CTRL: value = {30'd0, prog_fine.gate, prog_fine.send};
+        REG_GATE_START: value = 32'(prog_fine.start);
+        REG_GATE_LENGTH: value = 32'(prog_fine.length);
         REG_READBACK, REG_COUNTER_CLEAR: value = 0;
         REG_LOST_HITS, REG_LATE_HITS, REG_TRIG_LOST, REG_SKIPPED, REG_EVENTS, REG_CORRECTED,
-        REG_UNCORRECTABLE, REG_LEAKED, REG_TRUNCATED, REG_SCRUBBED:
+        REG_UNCORRECTABLE, REG_LEAKED, REG_TRUNCATED, REG_SCRUBBED, REG_GATED_HITS:
         mask = 0;
         default: return 0;
       endcase
@@ -699,6 +760,9 @@ package tb_model_pkg;
         REG_CAL_TAG: ok &= data <= 31;
         REG_LANE_CTRL: ok &= data[31:2] == 0;
         REG_MON_PERIOD: ok &= data >= 32 && data <= 65535;
+        REG_FINE_CTRL: ok &= data[31:2] == 0;
+        REG_GATE_START: ok &= data <= GATE_START_MAX;
+        REG_GATE_LENGTH: ok &= data >= GATE_LENGTH_MIN && data <= GATE_LENGTH_MAX;
         REG_COUNTER_CLEAR: ok &= data == 1;
         REG_READBACK: begin
           ok &= data[31:12] == 0 && readable(data);
@@ -725,6 +789,12 @@ package tb_model_pkg;
           if (data[1]) monitor_before_reset = 0;
         end
         REG_MON_PERIOD: prog_mon_period = data;
+        REG_FINE_CTRL: begin
+          prog_fine.send = data[0];
+          prog_fine.gate = data[1];
+        end
+        REG_GATE_START: prog_fine.start = TIME_W'(data);
+        REG_GATE_LENGTH: prog_fine.length = GATE_W'(data);
         REG_COUNTER_CLEAR: clear_counters();
         REG_READBACK: begin
           frame.addr = data[15:0];
@@ -733,8 +803,9 @@ package tb_model_pkg;
           frame.before_reset = 0;
           frame.clears_at = clears;
           readbacks.push_back(frame);
-          if (verbose) info($sformatf("READBACK of 0x%03h queued, %0d frames expected", frame.addr,
-                                      readbacks.size()));
+          if (verbose)
+            info($sformatf(
+                 "READBACK of 0x%03h queued, %0d frames expected", frame.addr, readbacks.size()));
         end
         default: ;
       endcase

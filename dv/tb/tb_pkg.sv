@@ -15,6 +15,9 @@ package tb_pkg;
   localparam logic [11:0] REG_MON_PERIOD = 12'h01C;
   localparam logic [11:0] REG_READBACK = 12'h020;
   localparam logic [11:0] REG_COUNTER_CLEAR = 12'h024;
+  localparam logic [11:0] REG_FINE_CTRL = 12'h028;
+  localparam logic [11:0] REG_GATE_START = 12'h02C;
+  localparam logic [11:0] REG_GATE_LENGTH = 12'h030;
   localparam logic [11:0] REG_LOST_HITS = 12'h040;
   localparam logic [11:0] REG_LATE_HITS = 12'h044;
   localparam logic [11:0] REG_TRIG_LOST = 12'h048;
@@ -25,12 +28,25 @@ package tb_pkg;
   localparam logic [11:0] REG_LEAKED = 12'h05C;
   localparam logic [11:0] REG_TRUNCATED = 12'h060;
   localparam logic [11:0] REG_SCRUBBED = 12'h064;
+  localparam logic [11:0] REG_GATED_HITS = 12'h068;
 
   localparam logic [31:0] ID_VALUE = 32'h5447_5231;
 
   // Matrix geometry
   localparam int REGIONS = 6144;
   localparam int REGIONS_PER_PORT = 768;
+
+  // Fine-time settings after a register-file reset
+  localparam fine_cfg_t FINE_RESET = '{
+      send: 1'b0,
+      gate: 1'b0,
+      start: '0,
+      length: GATE_W'(GATE_LENGTH_RESET)
+  };
+
+  // Fine times that every run draws now and then
+  localparam int FINE_MAX = (1 << FINE_W) - 1;
+  localparam int FINE_EDGE_EVERY = 16;
 
   // Crossing span of the ring
   localparam int BCID_SPAN = 512;
@@ -52,6 +68,10 @@ package tb_pkg;
   int stall_percent = 0;
   int crossings = 0;
   bit verbose = 0;
+  bit service_frames = 1;
+
+  // Fine-time settings that start_up programs before its BCR
+  fine_cfg_t fine_settings = FINE_RESET;
 
   // What a test permits
   bit allow_capacity_skip = 0;
@@ -66,6 +86,8 @@ package tb_pkg;
   longint unsigned cycle = 0;
 
   // Hit as compared by the scoreboard
+  // The key holds {fine, offset, addr, hitmap, ToT} from bit 62 down, with
+  // the fine time zero for an event sent without it.
   typedef logic [63:0] hit_key_t;
 
   // Event as decoded from the lane
@@ -76,6 +98,8 @@ package tb_pkg;
     int window;
     bit skipped;
     int lost;
+    bit send;
+    bit gate;
     int hit_count;
     bit truncated;
     bit corrected;
@@ -111,13 +135,46 @@ package tb_pkg;
     return tot;
   endfunction
 
-  function automatic hit_key_t make_key(int offset, rec_t rec);
-    return {9'd0, offset[1:0], rec.addr, rec.hitmap, hit_tot(rec)};
+  function automatic hit_key_t make_key(int offset, rec_t rec, bit with_fine = 0);
+    logic [FINE_W-1:0] fine;
+    fine = with_fine ? rec.fine : '0;
+    return {1'b0, fine, offset[1:0], rec.addr, rec.hitmap, hit_tot(rec)};
   endfunction
 
   function automatic string key_text(hit_key_t key);
-    return $sformatf("off %0d addr %0d map %02h tot %08h", key[54:53], key[52:40], key[39:32],
-                     key[31:0]);
+    return $sformatf(
+        "off %0d addr %0d map %02h tot %08h fine %0d",
+        key[54:53],
+        key[52:40],
+        key[39:32],
+        key[31:0],
+        key[62:55]
+    );
+  endfunction
+
+  // Time of a hit inside its event
+  function automatic int hit_time(int offset, logic [FINE_W-1:0] fine);
+    return offset * (1 << FINE_W) + int'(fine);
+  endfunction
+
+  // Whether the gate of an event lets a hit through
+  // The end is taken in GATE_W bits, wide enough that it never wraps.
+  function automatic bit gate_passes(fine_cfg_t settings, int offset, logic [FINE_W-1:0] fine);
+    int time_value;
+    if (!settings.gate) return 1;
+    time_value = hit_time(offset, fine);
+    return time_value >= int'(settings.start) &&
+        time_value < int'(settings.start) + int'(settings.length);
+  endfunction
+
+  function automatic string fine_text(fine_cfg_t settings);
+    return $sformatf(
+        "SEND %0d GATE %0d start %0d length %0d",
+        settings.send,
+        settings.gate,
+        settings.start,
+        settings.length
+    );
   endfunction
 
   // Read settings
@@ -133,6 +190,11 @@ package tb_pkg;
     if ($value$plusargs("stall=%d", value)) stall_percent = value;
     if ($value$plusargs("crossings=%d", value)) crossings = value;
     if ($test$plusargs("verbose")) verbose = 1;
+    if ($test$plusargs("no_service")) service_frames = 0;
+    if ($test$plusargs("fine_send")) fine_settings.send = 1;
+    if ($test$plusargs("fine_gate")) fine_settings.gate = 1;
+    if ($value$plusargs("gate_start=%d", value)) fine_settings.start = TIME_W'(value);
+    if ($value$plusargs("gate_length=%d", value)) fine_settings.length = GATE_W'(value);
     void'($urandom(seed));
   endfunction
 

@@ -17,7 +17,7 @@ package tb_scoreboard_pkg;
     bit monitor_allowed;
 
     // Readable registers seen in readback frames since the last full set
-    localparam int READABLE_COUNT = 18;
+    localparam int READABLE_COUNT = 22;
     bit read_back[logic [15:0]];
     longint unsigned all_read_back;
 
@@ -48,6 +48,7 @@ package tb_scoreboard_pkg;
       bit skipped;
       bit truncated;
       int lost;
+      int gated;
     } recent_t;
 
     recent_t recent[$];
@@ -76,16 +77,37 @@ package tb_scoreboard_pkg;
       return 1;
     endfunction
 
-    // Compare the hits of a served event as sets per offset
-    function void compare_hits(tb_trigger trig, tb_lane_event event_seen);
+    // Compare the hits of a served event as sets per offset; returns the hits gated
+    function int compare_hits(tb_trigger trig, tb_lane_event event_seen);
       int expected[hit_key_t];
       int extra;
       int missing;
+      int gated;
+      int offset;
+      int time_value;
       hit_key_t key;
+      rec_t rec;
+
+      // Keep the records that the event's gate lets through
+      gated = 0;
       for (longint c = trig.first_seq; c <= trig.last_seq; c++) begin
         if (model.store.exists(c)) begin
           foreach (model.store[c][i]) begin
-            key = make_key(int'(c - trig.first_seq), model.store[c][i]);
+            rec = model.store[c][i];
+            offset = int'(c - trig.first_seq);
+            if (!gate_passes(trig.fine, offset, rec.fine)) begin
+              gated++;
+              continue;
+            end
+            time_value = hit_time(offset, rec.fine);
+            if (trig.fine.gate && (time_value == int'(trig.fine.start) ||
+                                   time_value == int'(trig.fine.start + trig.fine.length) - 1)) begin
+              model.points.gate_edge_hits++;
+            end
+            if (trig.fine.send && (rec.fine == 0 || rec.fine == FINE_W'(FINE_MAX))) begin
+              model.points.fine_edge_hits++;
+            end
+            key = make_key(offset, rec, trig.fine.send);
             if (expected.exists(key)) expected[key]++;
             else expected[key] = 1;
           end
@@ -125,6 +147,7 @@ package tb_scoreboard_pkg;
         check(missing == 0, $sformatf(
               "event L1ID %0d misses %0d of its hits", event_seen.l1id, missing));
       end
+      return gated;
     endfunction
 
     // Match one event from the lane against the trigger stream
@@ -132,6 +155,7 @@ package tb_scoreboard_pkg;
       int found;
       int lost;
       int latency;
+      int gated;
       tb_trigger trig;
       if (model.pending.size() == 0) begin
         check(0, $sformatf(
@@ -195,6 +219,14 @@ package tb_scoreboard_pkg;
             ));
       check(event_seen.lost == (lost > 255 ? 255 : lost), $sformatf(
             "trigger %0d header lost count %0d, expected %0d", trig.index, event_seen.lost, lost));
+      check(event_seen.send == trig.fine.send && event_seen.gate == trig.fine.gate, $sformatf(
+            "trigger %0d header SEND %0d GATE %0d, expected SEND %0d GATE %0d",
+            trig.index,
+            event_seen.send,
+            event_seen.gate,
+            trig.fine.send,
+            trig.fine.gate
+            ));
       check(event_seen.trailer_tag == event_seen.tag, $sformatf(
             "trigger %0d trailer tag %0d", trig.index, event_seen.trailer_tag));
       check(event_seen.corrected == 0 || corrected_allowed(), $sformatf(
@@ -226,14 +258,29 @@ package tb_scoreboard_pkg;
       endcase
 
       // Hits
+      // Gated hits of an event that was truncated, that may miss records or
+      // that was in flight at a counter clear may be counted only in part.
+      gated = 0;
       if (event_seen.skipped) begin
         check(event_seen.hit_count == 0 && !event_seen.truncated, $sformatf(
               "skipped event L1ID %0d carries %0d hits", event_seen.l1id, event_seen.hit_count));
         model.tally.skipped++;
+        if (trig.fine.send || trig.fine.gate) model.points.skipped_with_flags++;
       end else begin
-        compare_hits(trig, event_seen);
+        gated = compare_hits(trig, event_seen);
         served_events++;
         hits_received += event_seen.hits.size();
+        model.tally.gated_hits += gated;
+        if (event_seen.truncated || loss_allowed() || trig.clears_at != model.clears) begin
+          model.tally.gated_short += gated;
+        end
+        if (trig.fine.send) model.points.fine_events++;
+        if (trig.fine.gate) model.points.gate_events++;
+        if (trig.fine.gate && int'(trig.fine.start) + int'(trig.fine.length) > 256 * trig.window) begin
+          model.points.gate_past_window++;
+        end
+        model.points.gated_seen += gated;
+        if (gated > 0 && event_seen.hit_count == 0) model.points.all_gated_events++;
       end
       if (event_seen.truncated) model.tally.truncated++;
       if (event_seen.corrected) model.tally.corrected_events++;
@@ -241,7 +288,7 @@ package tb_scoreboard_pkg;
       if (event_seen.truncated) truncated_events++;
       if (event_seen.corrected) corrected_events++;
       if (keep_events) event_log.push_back(event_seen);
-      recent.push_back('{cycle, event_seen.skipped, event_seen.truncated, lost});
+      recent.push_back('{cycle, event_seen.skipped, event_seen.truncated, lost, gated});
       while (recent[0].cycle + 256 < cycle) void'(recent.pop_front());
 
       // Header latency
@@ -265,8 +312,13 @@ package tb_scoreboard_pkg;
       string what;
       what = kind == SVC_READBACK ? "readback" : "monitor";
       if (verbose) begin
-        info($sformatf("%s frame of 0x%03h from before the reset, taken in cycle %0d, reset in cycle %0d",
-                       what, addr, taken_cycle, model.reset_cycle));
+        info($sformatf(
+             "%s frame of 0x%03h from before the reset, taken in cycle %0d, reset in cycle %0d",
+             what,
+             addr,
+             taken_cycle,
+             model.reset_cycle
+             ));
       end
       if (taken_cycle <= model.reset_cycle) return;
       check(model.held_frame_is(kind, addr, value), $sformatf(
@@ -296,7 +348,8 @@ package tb_scoreboard_pkg;
       bit cut;
       longint unsigned taken;
       taken = taken_cycle < 0 ? cycle : longint'(taken_cycle);
-      if (verbose) info($sformatf("service frame kind %0d of 0x%03h value 0x%08h", kind, addr, value));
+      if (verbose)
+        info($sformatf("service frame kind %0d of 0x%03h value 0x%08h", kind, addr, value));
       if (kind == SVC_READBACK) begin
         readback_frames++;
         readback_log.push_back('{addr: addr, value: value, cycle: cycle});
@@ -374,7 +427,8 @@ package tb_scoreboard_pkg;
         if (model.monitor_before_reset) begin
           check(model.reset_open || taken <= model.reset_cycle, $sformatf(
                 "monitor frame of 0x%03h from before the register-file reset after the old frames had ended",
-                addr));
+                addr
+                ));
           if (model.reset_open) old_frame(kind, addr, value, taken);
         end
         check(addr >= REG_LOST_HITS && addr <= REG_SCRUBBED && addr[1:0] == 0, $sformatf(
@@ -382,7 +436,7 @@ package tb_scoreboard_pkg;
 
         // Frames queued before a clear may still carry the old counts
         if (seen_clears != model.clears) begin
-          seen_clears = model.clears;
+          seen_clears  = model.clears;
           stale_frames = 5;
           monitor_last.delete();
         end
@@ -390,9 +444,10 @@ package tb_scoreboard_pkg;
           stale_frames--;
         end else begin
           if (monitor_last.exists(addr)) begin
-            check(value >= monitor_last[addr], $sformatf(
-                  "monitor frame of 0x%03h went down from %0d to %0d", addr, monitor_last[addr],
-                  value));
+            check(
+                value >= monitor_last[addr], $sformatf(
+                "monitor frame of 0x%03h went down from %0d to %0d", addr, monitor_last[addr], value
+                ));
           end
           monitor_last[addr] = value;
           check_bound("monitor", addr, value);
@@ -408,12 +463,14 @@ package tb_scoreboard_pkg;
       model.skipped_slack = 0;
       model.truncated_slack = 0;
       model.lost_slack = 0;
+      model.gated_slack = 0;
       foreach (recent[i]) begin
         if (recent[i].cycle >= since) begin
           model.events_slack++;
           if (recent[i].skipped) model.skipped_slack++;
           if (recent[i].truncated) model.truncated_slack++;
           model.lost_slack += recent[i].lost;
+          model.gated_slack += recent[i].gated;
         end
       end
     endfunction
@@ -436,7 +493,8 @@ package tb_scoreboard_pkg;
       case (12'(addr))
         REG_LOST_HITS: begin
           high = tally.late_hits + tally.no_entry + model.late_slack;
-          if (allow_entry_loss || tally.double_flips > 0) high = tally.records_taken + model.late_slack;
+          if (allow_entry_loss || tally.double_flips > 0)
+            high = tally.records_taken + model.late_slack;
         end
         REG_LATE_HITS: high = tally.late_hits + model.late_slack;
         REG_TRIG_LOST: high = tally.trig_lost + may_lose + tally.dropped_skips + model.lost_slack;
@@ -448,6 +506,9 @@ package tb_scoreboard_pkg;
           if (allow_truncation || tally.double_flips > 0) begin
             high = tally.truncated + in_flight + tally.dropped_events + model.truncated_slack;
           end
+        end
+        REG_GATED_HITS: begin
+          high = tally.gated_hits + tally.gated_extra + model.gated_in_flight() + model.gated_slack;
         end
         default: return 0;
       endcase
@@ -482,7 +543,8 @@ package tb_scoreboard_pkg;
             "%0d readback frames never arrived", model.readbacks_due()));
       check(!model.reset_due, $sformatf(
             "the frame of 0x%03h that the lane offered after the register-file reset never arrived",
-            model.held_addr));
+            model.held_addr
+            ));
     endfunction
 
   endclass

@@ -206,7 +206,7 @@ module tb_top;
   longint unsigned clears_while_counting = 0;
 
   // Counters in address order
-  localparam logic [11:0] COUNTER_REGS[10] = '{
+  localparam logic [11:0] COUNTER_REGS[11] = '{
       REG_LOST_HITS,
       REG_LATE_HITS,
       REG_TRIG_LOST,
@@ -216,10 +216,11 @@ module tb_top;
       REG_UNCORRECTABLE,
       REG_LEAKED,
       REG_TRUNCATED,
-      REG_SCRUBBED
+      REG_SCRUBBED,
+      REG_GATED_HITS
   };
 
-  localparam logic [11:0] READABLE_REGS[18] = '{
+  localparam logic [11:0] READABLE_REGS[22] = '{
       REG_ID,
       REG_STATUS,
       REG_LATENCY,
@@ -228,6 +229,9 @@ module tb_top;
       REG_CAL_TAG,
       REG_LANE_CTRL,
       REG_MON_PERIOD,
+      REG_FINE_CTRL,
+      REG_GATE_START,
+      REG_GATE_LENGTH,
       REG_LOST_HITS,
       REG_LATE_HITS,
       REG_TRIG_LOST,
@@ -237,7 +241,8 @@ module tb_top;
       REG_UNCORRECTABLE,
       REG_LEAKED,
       REG_TRUNCATED,
-      REG_SCRUBBED
+      REG_SCRUBBED,
+      REG_GATED_HITS
   };
 
   // Late records taken up to each cycle
@@ -295,7 +300,15 @@ module tb_top;
     u_apb.read(addr, data, error);
   endtask
 
-  // Reset both domains, program the window and synchronize
+  // Program the fine-time settings, which the next BCR activates
+  task automatic program_fine(fine_cfg_t settings);
+    /* verilator no_inline_task */
+    apb_write(REG_FINE_CTRL, {30'd0, settings.gate, settings.send});
+    apb_write(REG_GATE_START, 32'(settings.start));
+    apb_write(REG_GATE_LENGTH, 32'(settings.length));
+  endtask
+
+  // Reset both domains, program the window and the fine time, and synchronize
   task automatic start_up(int latency, int window);
     /* verilator no_inline_task */
     u_matrix.enable = 0;
@@ -307,10 +320,12 @@ module tb_top;
     repeat (2) @(negedge clk);
     if (latency != LAT_RESET) apb_write(REG_LATENCY, latency);
     if (window != WIN_RESET) apb_write(REG_WINDOW, window);
+    if (fine_settings != FINE_RESET) program_fine(fine_settings);
     u_fast_cmd.send(FC_ECR);
     u_fast_cmd.send(FC_BCR);
     u_matrix.enable = 1;
     info($sformatf("synchronized with LATENCY %0d WINDOW %0d", latency, window));
+    if (fine_settings != FINE_RESET) info($sformatf("fine time: %s", fine_text(fine_settings)));
   endtask
 
   task automatic run_crossings(int count);
@@ -350,16 +365,20 @@ module tb_top;
     @(negedge clk);
     if (!scoreboard_h.model.cal_armed) return;
     start_cycle = cycle;
-    start_seq = scoreboard_h.model.seq;
-    info($sformatf("calibration trigger armed, due in %0d crossings",
-                   scoreboard_h.model.cal_fire_seq - start_seq));
+    start_seq   = scoreboard_h.model.seq;
+    info($sformatf(
+         "calibration trigger armed, due in %0d crossings",
+         scoreboard_h.model.cal_fire_seq - start_seq
+         ));
     while (scoreboard_h.model.cal_armed && cycle - start_cycle <= WATCHDOG_CYCLES) @(negedge clk);
     check(!scoreboard_h.model.cal_armed, $sformatf(
           "watchdog: calibration trigger still armed %0d cycles into the drain", cycle - start_cycle
           ));
     if (scoreboard_h.model.cal_armed) end_test();
-    info($sformatf("calibration trigger fired %0d crossings into the drain",
-                   scoreboard_h.model.seq - start_seq));
+    info(
+        $sformatf(
+        "calibration trigger fired %0d crossings into the drain", scoreboard_h.model.seq - start_seq
+        ));
   endtask
 
   // Stop triggers and wait until every expected event has arrived
@@ -451,6 +470,7 @@ module tb_top;
     logic [31:0] leaked;
     logic [31:0] truncated;
     logic [31:0] scrubbed;
+    logic [31:0] gated_hits;
     logic [31:0] status;
     longint slack;
     longint tail_lost;
@@ -465,6 +485,7 @@ module tb_top;
     apb_read(REG_LEAKED, leaked);
     apb_read(REG_TRUNCATED, truncated);
     apb_read(REG_SCRUBBED, scrubbed);
+    apb_read(REG_GATED_HITS, gated_hits);
     apb_read(REG_STATUS, status);
     tally = scoreboard_h.model.tally;
 
@@ -490,6 +511,13 @@ module tb_top;
          scrubbed
          ));
     info($sformatf(
+         "GATED_HITS %0d, model %0d (%0d may be uncounted, %0d more may be counted)",
+         gated_hits,
+         tally.gated_hits,
+         tally.gated_short,
+         tally.gated_extra + model_h.gated_slack
+         ));
+    info($sformatf(
          "model: records %0d late %0d missing %0d events %0d skipped %0d lost %0d",
          tally.records_taken,
          tally.late_hits,
@@ -509,10 +537,12 @@ module tb_top;
             lost_hits - late_hits
             ));
     end else begin
-      check(longint'(lost_hits) - longint'(late_hits) <= slack &&
-                longint'(late_hits) - longint'(lost_hits) <= slack, $sformatf(
-            "LOST_HITS %0d differs from LATE_HITS %0d by more than %0d", lost_hits, late_hits,
-            slack));
+      check(
+          longint'(lost_hits) - longint'(late_hits) <= slack &&
+                longint'(late_hits) - longint'(lost_hits) <= slack,
+          $sformatf(
+          "LOST_HITS %0d differs from LATE_HITS %0d by more than %0d", lost_hits, late_hits, slack
+          ));
     end
     check_range("EVENTS", events, longint'(tally.events) - counter_slack,
                 tally.events + tally.dropped_events + model_h.events_slack);
@@ -525,9 +555,10 @@ module tb_top;
     if (!allow_corrected && tally.single_flips == 0) begin
       check(corrected == 0, "CORRECTED not zero without injected errors");
     end else begin
-      check(longint'(corrected) >= longint'(tally.corrected_events) - counter_slack, $sformatf(
-            "CORRECTED %0d below the %0d events flagged corrected", corrected,
-            tally.corrected_events));
+      check(
+          longint'(corrected) >= longint'(tally.corrected_events) - counter_slack, $sformatf(
+          "CORRECTED %0d below the %0d events flagged corrected", corrected, tally.corrected_events
+          ));
     end
     if (!allow_truncation && tally.double_flips == 0) begin
       check(uncorrectable == 0, "UNCORRECTABLE not zero without injected errors");
@@ -539,6 +570,8 @@ module tb_top;
     end
     check(scrubbed == scrubs_expected, $sformatf(
           "SCRUBBED reads %0d, expected %0d", scrubbed, scrubs_expected));
+    check_range("GATED_HITS", gated_hits, longint'(tally.gated_hits) - longint'(tally.gated_short),
+                tally.gated_hits + tally.gated_extra + model_h.gated_slack);
     counters_checked = 1;
   endtask
 
@@ -623,6 +656,22 @@ module tb_top;
          u_lane.prbs_exits,
          u_lane.first_blocks
          ));
+    info($sformatf(
+         "cover: events with the fine time %0d, gated events %0d, skipped events with flags %0d, gated hits %0d, events with every hit gated %0d",
+         model_h.points.fine_events,
+         model_h.points.gate_events,
+         model_h.points.skipped_with_flags,
+         model_h.points.gated_seen,
+         model_h.points.all_gated_events
+         ));
+    info($sformatf(
+         "cover: hits at fine time 0 or %0d sent %0d, hits on a gate edge %0d, gates past the window %0d, settings changed with triggers in flight %0d",
+         FINE_MAX,
+         model_h.points.fine_edge_hits,
+         model_h.points.gate_edge_hits,
+         model_h.points.gate_past_window,
+         model_h.points.fine_changes_in_flight
+         ));
     $display("%s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "%s failed", test_name);
     $finish;
@@ -633,13 +682,16 @@ module tb_top;
     /* verilator no_inline_task */
     logic [31:0] value;
     bit error;
-    logic [11:0] config_regs[6] = '{
+    logic [11:0] config_regs[9] = '{
         REG_LATENCY,
         REG_WINDOW,
         REG_CAL_DELAY,
         REG_CAL_TAG,
         REG_LANE_CTRL,
-        REG_MON_PERIOD
+        REG_MON_PERIOD,
+        REG_FINE_CTRL,
+        REG_GATE_START,
+        REG_GATE_LENGTH
     };
     info("register checks");
 
@@ -647,10 +699,16 @@ module tb_top;
     apb_read(REG_ID, value);
     check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
     foreach (config_regs[i]) apb_read(config_regs[i], value);
+    read_expect(REG_FINE_CTRL, 0, 0);
+    read_expect(REG_GATE_START, 0, 0);
+    read_expect(REG_GATE_LENGTH, 0, GATE_LENGTH_RESET);
+    read_expect(REG_GATED_HITS, 0, 0);
     apb_read(REG_READBACK, value);
     apb_read(REG_COUNTER_CLEAR, value);
     apb_read(12'h100, value);
-    apb_read(12'h028, value);
+    apb_read(12'h034, value);
+    apb_read(12'h038, value);
+    apb_read(12'h06C, value);
 
     // Refuse bad writes
     apb_write(REG_LATENCY, LAT_MIN - 1);
@@ -672,6 +730,21 @@ module tb_top;
     apb_write(REG_READBACK, REG_READBACK);
     u_apb.write_strobe(REG_LATENCY, 100, 4'b0111, error);
     u_apb.write_strobe(REG_WINDOW, 2, 4'b0001, error);
+
+    // Refuse bad fine-time writes
+    apb_write(REG_FINE_CTRL, 4);
+    apb_write(REG_FINE_CTRL, 32'h8000_0003);
+    apb_write(REG_GATE_START, GATE_START_MAX + 1);
+    apb_write(REG_GATE_START, 32'hFFFF_FFFF);
+    apb_write(REG_GATE_LENGTH, 0);
+    apb_write(REG_GATE_LENGTH, GATE_LENGTH_MAX + 1);
+    apb_write(REG_GATE_LENGTH, 32'h0001_0200);
+    apb_write(REG_GATED_HITS, 0);
+    apb_write(12'h034, 1);
+    u_apb.write_strobe(REG_FINE_CTRL, 3, 4'b1110, error);
+    u_apb.write_strobe(REG_GATE_START, 5, 4'b0001, error);
+    u_apb.write_strobe(REG_GATE_LENGTH, 5, 4'b0000, error);
+    apb_write(REG_READBACK, 12'h034);
     foreach (config_regs[i]) apb_read(config_regs[i], value);
 
     // Accept good writes and read them back
@@ -686,6 +759,23 @@ module tb_top;
     apb_write(REG_CAL_DELAY, 100);
     apb_write(REG_CAL_TAG, 0);
     apb_write(REG_MON_PERIOD, 1024);
+
+    // Accept the ends of the fine-time ranges, read them back, then restore
+    apb_write(REG_FINE_CTRL, 3);
+    apb_write(REG_GATE_START, GATE_START_MAX);
+    apb_write(REG_GATE_LENGTH, GATE_LENGTH_MIN);
+    foreach (config_regs[i]) apb_read(config_regs[i], value);
+    apb_write(REG_READBACK, REG_FINE_CTRL);
+    apb_write(REG_READBACK, REG_GATE_START);
+    apb_write(REG_READBACK, REG_GATE_LENGTH);
+    apb_write(REG_READBACK, REG_GATED_HITS);
+    apb_write(REG_FINE_CTRL, 2);
+    apb_write(REG_GATE_START, 0);
+    apb_write(REG_GATE_LENGTH, GATE_LENGTH_MAX);
+    foreach (config_regs[i]) apb_read(config_regs[i], value);
+    program_fine(FINE_RESET);
+    read_expect(REG_FINE_CTRL, 0, 0);
+    read_expect(REG_GATE_LENGTH, 0, GATE_LENGTH_RESET);
   endtask
 
   task automatic test_smoke();
@@ -803,8 +893,10 @@ module tb_top;
     apb_write(REG_READBACK, REG_ID);
 
     // Reset the register file alone
-    info($sformatf("register-file reset in mid-traffic with %0d readback frames due",
-                   scoreboard_h.model.readbacks_due()));
+    info($sformatf(
+         "register-file reset in mid-traffic with %0d readback frames due",
+         scoreboard_h.model.readbacks_due()
+         ));
     counter_slack = scoreboard_h.model.pending.size() + 2;
     @(negedge clk);
     presetn = 0;
@@ -1141,41 +1233,46 @@ module tb_top;
     while (readbacks_running) begin
       u_fast_cmd.wait_strobes(int'(urange(1, 2 * READBACK_SPACING - 1)));
       if (!readbacks_running) break;
-      u_apb.write(REG_READBACK, 32'(READABLE_REGS[urange(0, $size(READABLE_REGS) - 1)]), error);
+      u_apb.write(REG_READBACK, 32'(READABLE_REGS[urange(0, $size(READABLE_REGS)-1)]), error);
       readbacks_written++;
       if (error) readbacks_refused++;
     end
     readbacks_stopped = 1;
   endtask
 
-  task automatic test_lane_efficiency_op();
+  // The lane load at LATENCY 500 and WINDOW 4
+  // With efficiency_target set, at least 95 % of the blocks taken while event
+  // data waits must carry event data. Service frames run unless +no_service.
+  task automatic test_lane_efficiency_op(bit efficiency_target = 1);
     /* verilator no_inline_task */
     int latency = 500;
     int window = 4;
     real fraction;
     logic [31:0] skipped;
     logic [31:0] trig_lost;
-    trig_spacing = 20;
     if (crossings == 0) crossings = OP_CROSSINGS;
     info($sformatf(
-         "operating point: LATENCY %0d WINDOW %0d, %.1f hits, drain 0 to %0d, trigger spacing %0d, %0d crossings",
+         "operating point: LATENCY %0d WINDOW %0d, %.1f hits, drain 0 to %0d, trigger spacing %0d, %0d crossings, service frames %0d",
          latency,
          window,
          hits_mean,
          drain,
          trig_spacing,
-         crossings
+         crossings,
+         service_frames
          ));
     start_up(latency, window);
 
     // Monitor at the shortest period with readbacks throughout
-    scoreboard_h.monitor_allowed = 1;
-    apb_write(REG_MON_PERIOD, MON_PERIOD_MIN);
-    apb_write(REG_LANE_CTRL, 2);
-    readbacks_running = 1;
-    fork
-      readback_traffic();
-    join_none
+    if (service_frames) begin
+      scoreboard_h.monitor_allowed = 1;
+      apb_write(REG_MON_PERIOD, MON_PERIOD_MIN);
+      apb_write(REG_LANE_CTRL, 2);
+      readbacks_running = 1;
+      fork
+        readback_traffic();
+      join_none
+    end
 
     // Fill the buffer through the latency before the first trigger
     run_crossings(latency + 20);
@@ -1208,13 +1305,24 @@ module tb_top;
     info($sformatf(
          "at most %0d triggers waiting for their events, limit %0d", pending_peak, TQ_DEPTH));
     check(u_lane.waiting_blocks > 0, "no block taken while event data waits");
-    check(fraction >= 0.95, $sformatf("lane efficiency %.4f below 0.95", fraction));
+    if (efficiency_target) begin
+      check(fraction >= 0.95, $sformatf("lane efficiency %.4f below 0.95", fraction));
+    end
     check(scoreboard_h.model.tally.skipped == 0, $sformatf(
           "%0d events skipped", scoreboard_h.model.tally.skipped));
     check(scoreboard_h.model.tally.trig_lost == 0, $sformatf(
           "%0d triggers lost", scoreboard_h.model.tally.trig_lost));
-    check(scoreboard_h.monitor_frames > 0, "no monitor frame");
-    check(readbacks_written > readbacks_refused, "every READBACK write refused");
+    if (service_frames) begin
+      check(scoreboard_h.monitor_frames > 0, "no monitor frame");
+      check(readbacks_written > readbacks_refused, "every READBACK write refused");
+    end else begin
+      check(scoreboard_h.monitor_frames == 0 && scoreboard_h.readback_frames == 0, $sformatf(
+            "%0d monitor and %0d readback frames with service frames off",
+            scoreboard_h.monitor_frames,
+            scoreboard_h.readback_frames
+            ));
+    end
+    check_fine_seen();
 
     // Stop monitoring and read the trigger counters
     apb_write(REG_LANE_CTRL, 0);
@@ -1279,6 +1387,35 @@ module tb_top;
     check_counters();
   endtask
 
+  // Check that every served event came with the settings of the run
+  // Served events with SEND set had the fine time of each hit compared.
+  task automatic check_fine_seen();
+    /* verilator no_inline_task */
+    info($sformatf(
+         "fine time: %0d served events, %0d sent with the fine time, %0d gated, %0d hits at fine time 0 or %0d, %0d hits gated",
+         scoreboard_h.served_events,
+         model_h.points.fine_events,
+         model_h.points.gate_events,
+         model_h.points.fine_edge_hits,
+         FINE_MAX,
+         model_h.points.gated_seen
+         ));
+    check(scoreboard_h.served_events > 0, "no served event");
+    if (fine_settings.send) begin
+      check(model_h.points.fine_events == scoreboard_h.served_events, $sformatf(
+            "%0d of %0d served events sent with the fine time",
+            model_h.points.fine_events,
+            scoreboard_h.served_events
+            ));
+      check(model_h.points.fine_edge_hits > 0, "no hit with fine time 0 or 255 received");
+    end
+    if (fine_settings.gate) begin
+      check(model_h.points.gate_events == scoreboard_h.served_events, $sformatf(
+            "%0d of %0d served events gated", model_h.points.gate_events, scoreboard_h.served_events
+            ));
+    end
+  endtask
+
   task automatic test_hit_loss();
     /* verilator no_inline_task */
     real fraction;
@@ -1288,6 +1425,7 @@ module tb_top;
     run_crossings(crossings);
     drain_events();
     check_counters();
+    check_fine_seen();
     begin
       logic [31:0] lost_hits;
       logic [31:0] truncated;
@@ -1346,8 +1484,7 @@ module tb_top;
       check(!seen.skipped && !seen.truncated, $sformatf(
             "event skipped %0d truncated %0d", seen.skipped, seen.truncated));
       check(seen.corrected, "trailer corrected flag clear after a single-bit link error");
-      check(seen.hit_count == 24, $sformatf("event carries %0d hits, expected 24", seen.hit_count
-            ));
+      check(seen.hit_count == 24, $sformatf("event carries %0d hits, expected 24", seen.hit_count));
     end
     // The word is not rewritten, so the free-list prefetch may read and count
     // it once more after the walk
@@ -1365,8 +1502,8 @@ module tb_top;
     check(scoreboard_h.truncated_events == 0, $sformatf(
           "%0d events truncated", scoreboard_h.truncated_events));
     apb_read(REG_CORRECTED, value);
-    check(value >= 1 && value <= 2, $sformatf("CORRECTED reads %0d at the end, expected 1 or 2",
-                                              value));
+    check(value >= 1 && value <= 2, $sformatf(
+          "CORRECTED reads %0d at the end, expected 1 or 2", value));
   endtask
 
   // Read one register and expect an error or not
@@ -1392,9 +1529,7 @@ module tb_top;
       waited++;
     end
     check(scoreboard_h.model.readbacks.size() == 0, $sformatf(
-          "%0d readback frames missing after %0d cycles",
-          scoreboard_h.model.readbacks.size(),
-          limit
+          "%0d readback frames missing after %0d cycles", scoreboard_h.model.readbacks.size(), limit
           ));
   endtask
 
@@ -1504,7 +1639,9 @@ module tb_top;
     check(scoreboard_h.readback_frames == frames_before + $size(READABLE_REGS), $sformatf(
           "%0d readback frames, expected %0d",
           scoreboard_h.readback_frames - frames_before,
-          $size(READABLE_REGS)
+          $size(
+              READABLE_REGS
+          )
           ));
 
     // Fill the queue behind a stalled lane
@@ -1531,7 +1668,7 @@ module tb_top;
     // Count again from zero
     info("traffic after the clears");
     apb_write(REG_COUNTER_CLEAR, 1);
-    u_matrix.enable = 1;
+    u_matrix.enable   = 1;
     u_fast_cmd.period = 5;
     run_crossings(150);
     drain_events();
@@ -1540,7 +1677,7 @@ module tb_top;
 
   task automatic test_monitor();
     /* verilator no_inline_task */
-    logic [31:0] readings[10];
+    logic [31:0] readings[11];
     longint unsigned events_before;
     longint unsigned gap;
     int first;
@@ -1699,8 +1836,7 @@ module tb_top;
 
     // Compare with the script
     count = scoreboard_h.event_log.size();
-    check(count == expected.size(), $sformatf(
-          "%0d events, expected %0d", count, expected.size()));
+    check(count == expected.size(), $sformatf("%0d events, expected %0d", count, expected.size()));
     if (count > expected.size()) count = expected.size();
     for (int i = 0; i < count; i++) begin
       seen = scoreboard_h.event_log[i];
@@ -1719,16 +1855,15 @@ module tb_top;
               "calibration event %0d carries %0d hits", i, seen.hit_count));
       end
       if (expected[i].l1id_zero) begin
-        check(seen.l1id == 0, $sformatf("calibration event %0d on an ECR has L1ID %0d", i,
-                                        seen.l1id));
+        check(seen.l1id == 0, $sformatf("calibration event %0d on an ECR has L1ID %0d", i, seen.l1id
+              ));
       end else if (i > 0) begin
         check(seen.l1id == previous.l1id + 1'b1, $sformatf(
               "event %0d L1ID %0d after %0d", i, seen.l1id, previous.l1id));
       end
       if (expected[i].follows_trig && i > 0) begin
         check(seen.bcid == previous.bcid && seen.window == previous.window, $sformatf(
-              "calibration event %0d BCID %0d, TRIG event BCID %0d", i, seen.bcid, previous.bcid
-              ));
+              "calibration event %0d BCID %0d, TRIG event BCID %0d", i, seen.bcid, previous.bcid));
       end
       previous = seen;
     end
@@ -1738,7 +1873,8 @@ module tb_top;
          model_h.points.cal_on_fire,
          model_h.points.cal_ignored
          ));
-    check(model_h.points.cal_with_trig == 4 && model_h.points.cal_on_fire == 4, "cases not reached");
+    check(model_h.points.cal_with_trig == 4 && model_h.points.cal_on_fire == 4,
+          "cases not reached");
     check_counters();
   endtask
 
@@ -1753,8 +1889,8 @@ module tb_top;
     run_crossings(latency + WIN_MAX + 6);
     apb_write(REG_CAL_DELAY, delay);
     apb_write(REG_CAL_TAG, 5'd30);
-    info($sformatf("CAL with CAL_DELAY %0d, then TRIG on the %0d strobes up to its firing", delay,
-                   WIN_MAX));
+    info($sformatf(
+         "CAL with CAL_DELAY %0d, then TRIG on the %0d strobes up to its firing", delay, WIN_MAX));
     u_fast_cmd.send(FC_CAL);
     u_fast_cmd.wait_strobes(delay - WIN_MAX);
     u_fast_cmd.burst_left = WIN_MAX;
@@ -1808,17 +1944,18 @@ module tb_top;
     check(count == expected.size(), $sformatf("%0d events, expected %0d", count, expected.size()));
     if (count > expected.size()) count = expected.size();
     for (int i = 0; i < count; i++) begin
-      check(scoreboard_h.event_log[i].l1id == L1ID_W'(expected[i]) &&
+      check(
+          scoreboard_h.event_log[i].l1id == L1ID_W'(expected[i]) &&
                 scoreboard_h.event_log[i].tag == tags[i] && !scoreboard_h.event_log[i].skipped,
-            $sformatf(
-            "event %0d tag %0d L1ID %0d skipped %0d, expected tag %0d L1ID %0d served",
-            i,
-            scoreboard_h.event_log[i].tag,
-            scoreboard_h.event_log[i].l1id,
-            scoreboard_h.event_log[i].skipped,
-            tags[i],
-            expected[i]
-            ));
+          $sformatf(
+          "event %0d tag %0d L1ID %0d skipped %0d, expected tag %0d L1ID %0d served",
+          i,
+          scoreboard_h.event_log[i].tag,
+          scoreboard_h.event_log[i].l1id,
+          scoreboard_h.event_log[i].skipped,
+          tags[i],
+          expected[i]
+          ));
     end
     check_counters();
   endtask
@@ -1832,8 +1969,7 @@ module tb_top;
     `TGR_LATENCY_COPY0 = ~`TGR_LATENCY_COPY0;
     repeat (3) @(negedge clk);
     check(32'(`TGR_LATENCY_COPY0) == saved, $sformatf(
-          "LATENCY copy 0 holds 0x%0h after the upset, expected 0x%0h", `TGR_LATENCY_COPY0, saved
-          ));
+          "LATENCY copy 0 holds 0x%0h after the upset, expected 0x%0h", `TGR_LATENCY_COPY0, saved));
   endtask
 
   // Left inline because it calls latency_upset
@@ -2233,7 +2369,9 @@ module tb_top;
          "group %0d: pointer bits 0 and 1 flipped in free-list word %0d, now pointing at %0d",
          group,
          CUT_WORD,
-         link_pointer(read_link_word(group, CUT_WORD))
+         link_pointer(
+             read_link_word(group, CUT_WORD)
+         )
          ));
   endtask
 
@@ -2554,10 +2692,10 @@ module tb_top;
       info($sformatf(
            "port %0d: %0d records, longest wait %0d cycles", p, port_taken[p], port_wait_worst[p]));
     end
-    check(saturation_idle_ports == 0, $sformatf(
-          "%0d cycles with a port not offering, the stimulus did not saturate",
-          saturation_idle_ports
-          ));
+    check(
+        saturation_idle_ports == 0, $sformatf(
+        "%0d cycles with a port not offering, the stimulus did not saturate", saturation_idle_ports
+        ));
   endtask
 
   // Records taken a crossing with every port offering
@@ -2602,12 +2740,12 @@ module tb_top;
     drain_events();
     check_counters();
   endtask
-`include "tb_mixed.svh"
-`include "tb_capacity.svh"
-`include "tb_edges.svh"
-`include "tb_release.svh"
-`include "tb_resets.svh"
-`include "tb_service_reset.svh"
+  `include "tb_mixed.svh"
+  `include "tb_capacity.svh"
+  `include "tb_edges.svh"
+  `include "tb_release.svh"
+  `include "tb_resets.svh"
+  `include "tb_service_reset.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -2639,6 +2777,11 @@ module tb_top;
       "lane_efficiency": begin
         trig_spacing = 20;
         crossings = 3000;
+      end
+      "lane_efficiency_op": trig_spacing = 20;
+      "lane_load": begin
+        trig_spacing   = 24;
+        service_frames = 0;
       end
       "hit_loss_12": crossings = 20000;
       "hit_loss_20": begin
@@ -2701,6 +2844,7 @@ module tb_top;
       "late_rule": test_late_rule();
       "lane_efficiency": test_lane_efficiency();
       "lane_efficiency_op": test_lane_efficiency_op();
+      "lane_load": test_lane_efficiency_op(0);
       "latency_target_500": test_latency_target_500();
       "hit_loss_12", "hit_loss_20": test_hit_loss();
       "single_error": test_single_error();
