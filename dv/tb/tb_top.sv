@@ -2746,6 +2746,7 @@ module tb_top;
   `include "tb_release.svh"
   `include "tb_resets.svh"
   `include "tb_service_reset.svh"
+  `include "tb_fine.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -2806,6 +2807,18 @@ module tb_top;
         stall_percent = 10;
         crossings = 20000;
       end
+      "fine_gate_edges": hits_mean = 0;
+      "fine_gate_full": hits_mean = 0;
+      "fine_gate_boundary": hits_mean = 0;
+      "fine_gate_empty": hits_mean = 0;
+      "fine_gate_alone": hits_mean = 0;
+      "fine_bcr_change": hits_mean = 4;
+      "fine_packer": hits_mean = 0;
+      "fine_overlap": hits_mean = 0;
+      "fine_truncated": hits_mean = 0;
+      "fine_core_reset": hits_mean = 6;
+      "fine_apb_reset": hits_mean = 6;
+      "fine_range": hits_mean = 0;
       default: ;
     endcase
   endfunction
@@ -2878,6 +2891,18 @@ module tb_top;
       "apb_reset_queue": test_apb_reset_queue();
       "svc_reset_raw": test_svc_reset_raw();
       "svc_reset_offset": test_svc_reset_offset();
+      "fine_gate_edges": test_fine_gate_edges();
+      "fine_gate_full": test_fine_gate_full();
+      "fine_gate_boundary": test_fine_gate_boundary();
+      "fine_gate_empty": test_fine_gate_empty();
+      "fine_gate_alone": test_fine_gate_alone();
+      "fine_bcr_change": test_fine_bcr_change();
+      "fine_packer": test_fine_packer();
+      "fine_overlap": test_fine_overlap();
+      "fine_truncated": test_fine_truncated();
+      "fine_core_reset": test_fine_core_reset();
+      "fine_apb_reset": test_fine_apb_reset();
+      "fine_range": test_fine_range();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
