@@ -39,6 +39,10 @@
     int reads;
     int core_resets;
     int apb_resets;
+    int fine_writes;
+    int fine_refused;
+    int fine_on_bcr;
+    int narrow_fine;
   } mixed_tally_t;
 
   mixed_tally_t mixed_count = '{default: 0};
@@ -63,12 +67,30 @@
     return {30'd0, mixed_monitor, mixed_prbs};
   endfunction
 
-  // Redraw the hit rate and the drain delay
+  // Redraw the hit rate, the drain delay and the range of fine times
+  // A narrow range around a gate edge puts many hits on the edge.
   task automatic mixed_hits();
     /* verilator no_inline_task */
+    int center;
+    fine_cfg_t programmed;
     hits_mean = 4.0 + real'(urange(0, 160)) / 10.0;
     drain = int'(urange(0, 64));
     mixed_count.hit_rates++;
+    programmed = scoreboard_h.model.prog_fine;
+    if (urange(0, 5) == 0) begin
+      case (urange(0, 3))
+        0: center = 0;
+        1: center = FINE_MAX;
+        2: center = int'(programmed.start) % 256;
+        default: center = (int'(programmed.start) + int'(programmed.length)) % 256;
+      endcase
+      u_matrix.fine_low  = center > 0 ? center - 1 : 0;
+      u_matrix.fine_high = center < FINE_MAX ? center + 1 : FINE_MAX;
+      mixed_count.narrow_fine++;
+    end else begin
+      u_matrix.fine_low  = 0;
+      u_matrix.fine_high = FINE_MAX;
+    end
   endtask
 
   // Redraw the trigger rate or send a burst
@@ -118,6 +140,75 @@
     end
     note($sformatf("LATENCY %0d WINDOW %0d programmed", mixed_latency, mixed_window));
     mixed_count.config_writes++;
+  endtask
+
+  // Draw a gate start, mostly at an edge of a crossing or of the window
+  function automatic int draw_gate_start();
+    int edges[8];
+    edges = '{0, 1, 255, 256, 512, 767, 768, GATE_START_MAX};
+    case (urange(0, 3))
+      0: return int'(urange(0, GATE_START_MAX));
+      1: return 256 * mixed_window - int'(urange(0, 1));
+      default: return edges[urange(0, 7)];
+    endcase
+  endfunction
+
+  // Draw a gate length, mostly one that ends at an edge
+  function automatic int draw_gate_length(int start);
+    int length;
+    case (urange(0, 5))
+      0: length = int'(urange(GATE_LENGTH_MIN, GATE_LENGTH_MAX));
+      1: length = GATE_LENGTH_MIN;
+      2: length = GATE_LENGTH_MAX;
+      3: length = 256 * mixed_window - start + int'(urange(0, 2)) - 1;
+      4: length = 256 * int'(urange(1, 4)) - start % 256;
+      default: length = 256 * int'(urange(1, 2));
+    endcase
+    if (length < GATE_LENGTH_MIN) length = GATE_LENGTH_MIN;
+    if (length > GATE_LENGTH_MAX) length = GATE_LENGTH_MAX;
+    return length;
+  endfunction
+
+  // Program new fine-time settings, now and then out of range
+  // The next BCR activates them, mostly while triggers are in flight. A
+  // write can also complete in the cycle of a BCR strobe, which keeps the
+  // old value for that BCR.
+  task automatic mixed_fine();
+    /* verilator no_inline_task */
+    int pick;
+    int start;
+    int length;
+    logic [31:0] control;
+    pick = int'(urange(0, 9));
+    start = draw_gate_start();
+    length = draw_gate_length(start);
+    control = {30'd0, urange(0, 9) < 6, urange(0, 1) == 1};
+    case (pick)
+      0: begin
+        case (urange(0, 3))
+          0: apb_write(REG_FINE_CTRL, 32'd1 << urange(2, 31));
+          1: apb_write(REG_GATE_START, urange(GATE_START_MAX + 1, GATE_START_MAX + 5000));
+          2: apb_write(REG_GATE_LENGTH, 0);
+          default: apb_write(REG_GATE_LENGTH, urange(GATE_LENGTH_MAX + 1, 4095));
+        endcase
+        mixed_count.fine_refused++;
+      end
+      1: begin
+        write_on_strobe(FC_BCR, REG_FINE_CTRL, control);
+        mixed_count.bcrs++;
+        mixed_count.fine_on_bcr++;
+      end
+      2: apb_write(REG_FINE_CTRL, control);
+      3: apb_write(REG_GATE_START, start);
+      4: apb_write(REG_GATE_LENGTH, length);
+      default: begin
+        apb_write(REG_FINE_CTRL, control);
+        apb_write(REG_GATE_START, start);
+        apb_write(REG_GATE_LENGTH, length);
+      end
+    endcase
+    note($sformatf("fine time programmed: %s", fine_text(scoreboard_h.model.prog_fine)));
+    mixed_count.fine_writes++;
   endtask
 
   // Send a BCR, sometimes followed by more inside the open window
@@ -433,6 +524,23 @@
          mixed_count.apb_resets
          ));
     info($sformatf(
+         "drawn: %0d fine-time writes, %0d of them out of range and %0d in the cycle of a BCR, %0d narrow ranges of fine times",
+         mixed_count.fine_writes,
+         mixed_count.fine_refused,
+         mixed_count.fine_on_bcr,
+         mixed_count.narrow_fine
+         ));
+    info($sformatf(
+         "seen: %0d events with the fine time, %0d gated, %0d skipped with flags, %0d hits gated, %0d events with every hit gated, %0d hits on a gate edge, %0d settings changes with triggers in flight",
+         model_h.points.fine_events,
+         model_h.points.gate_events,
+         model_h.points.skipped_with_flags,
+         model_h.points.gated_seen,
+         model_h.points.all_gated_events,
+         model_h.points.gate_edge_hits,
+         model_h.points.fine_changes_in_flight
+         ));
+    info($sformatf(
          "seen: %0d events corrected, %0d truncated, %0d records missing for entries, STATUS.FLIST_ERR read set %0d times, LEAKED read above 0 %0d times",
          scoreboard_h.corrected_events,
          scoreboard_h.truncated_events,
@@ -526,6 +634,7 @@
         if (!mixed_prbs) mixed_prbs_enter();
       end else if (action < 131) mixed_clear();
       else if (action < 151) mixed_read();
+      else if (action < 163) mixed_fine();
 
       if (mixed_done >= next_report) begin
         info($sformatf(
