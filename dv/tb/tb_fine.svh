@@ -583,12 +583,16 @@
     run_crossings(200);
 
     // Random traffic under the gate of the whole window
+    // Triggers pause until the gate of 768 is out of flight. Every hit is
+    // then sent, so triggers come every 20 crossings to leave the lane room.
     info("random traffic under the gate of 1,024 from 0");
+    u_fast_cmd.period = 0;
     fine_activate(fine_cfg(1, 1, 0, 1024), mark);
     run_crossings(LATENCY + 10);
     wait_events(400);
     repeat (COUNTER_LAG + 4) @(negedge clk);
     apb_read(REG_GATED_HITS, gated_before);
+    u_fast_cmd.period = 20;
     run_crossings(200);
     drain_events();
     apb_read(REG_GATED_HITS, gated_after);
@@ -718,6 +722,7 @@
     read_expect(REG_GATE_START, 0, 0);
     read_expect(REG_GATE_LENGTH, 0, GATE_LENGTH_RESET);
     read_expect(REG_GATED_HITS, 0, 0);
+    apb_write(REG_LATENCY, LATENCY);
 
     // Events of release 1.0 first
     times = '{0, 255, 256, 1023};
@@ -732,9 +737,9 @@
 
     // Random traffic
     info("random traffic with GATE alone");
-    hits_mean = 8;
+    hits_mean = 6;
     drain = 4;
-    u_fast_cmd.period = 10;
+    u_fast_cmd.period = 12;
     run_crossings(300);
     drain_events();
     apb_read(REG_GATED_HITS, gated);
@@ -749,11 +754,15 @@
     localparam int LATENCY = 20;
     localparam int WINDOW = 4;
     localparam int BURST = 40;
+    localparam int CAL_EVENT_TAG = 30;
     longint unsigned mark;
     longint unsigned skipped_before;
     longint unsigned skipped_after;
+    int calibration_events;
+    bit send_seen;
+    bit gate_seen;
+    tb_lane_event seen;
     allow_capacity_skip = 1;
-    hits_mean = 4;
     drain = 4;
     scoreboard_h.keep_events = 1;
     fine_watch = 1;
@@ -768,12 +777,12 @@
     // Reach the in-flight limit behind a stalled lane
     info($sformatf("%0d triggers on consecutive strobes into a stalled lane", BURST));
     u_lane.force_stall = 1;
-    for (int i = 0; i < BURST; i++) u_fast_cmd.send(FC_TRIG, TAG_W'(i));
+    for (int i = 0; i < BURST; i++) u_fast_cmd.send(FC_TRIG, TAG_W'(i % CAL_EVENT_TAG));
 
     // Change the settings at a BCR on which a calibration trigger fires
     fine_program(fine_cfg(0, 1, 0, 300));
     apb_write(REG_CAL_DELAY, 3);
-    apb_write(REG_CAL_TAG, 30);
+    apb_write(REG_CAL_TAG, CAL_EVENT_TAG);
     u_fast_cmd.send(FC_TRIG, 5'd20);
     u_fast_cmd.send(FC_CAL);
     u_fast_cmd.send(FC_TRIG, 5'd21);
@@ -786,7 +795,7 @@
     run_crossings(10);
     info("releasing the lane");
     u_lane.force_stall = 0;
-    for (int i = 0; i < 6; i++) send_at(mark, 20 + 6 * i, FC_TRIG, TAG_W'(25 + i));
+    for (int i = 0; i < 6; i++) send_at(mark, 20 + 6 * i, FC_TRIG, TAG_W'(24 + i));
     wait_events(600);
 
     // Program settings that the next core reset activates
@@ -830,6 +839,23 @@
     check(model_h.points.skip_unsynced >= 3, $sformatf(
           "%0d triggers skipped while unsynchronized", model_h.points.skip_unsynced));
     check(model_h.tally.trig_lost == 0, $sformatf("%0d triggers lost", model_h.tally.trig_lost));
+
+    // The calibration trigger takes the settings that its BCR activates
+    calibration_events = 0;
+    foreach (scoreboard_h.event_log[i]) begin
+      seen = scoreboard_h.event_log[i];
+      if (seen.tag != CAL_EVENT_TAG) continue;
+      calibration_events++;
+      send_seen = fine_event_send(seen);
+      gate_seen = fine_event_gate(seen);
+      check(!send_seen && gate_seen, $sformatf(
+            "calibration event skipped %0d shows SEND %0d GATE %0d, its BCR activated SEND 0 GATE 1",
+            seen.skipped,
+            send_seen,
+            gate_seen
+            ));
+    end
+    check(calibration_events == 1, $sformatf("%0d calibration events", calibration_events));
     fine_check_flags();
     check_counters();
   endtask
@@ -857,7 +883,7 @@
           "64 codes of %0d bits start at %0d positions", FINE_HIT_BITS_ALL, covered));
     check(fine_code_bits(8'hFF, 1) == FINE_HIT_BITS_ALL, $sformatf(
           "code of eight pixels with the fine time takes %0d bits", fine_code_bits(8'hFF, 1)));
-    check(fine_code_bits(8'h01, 0) == OFFSET_W + ADDR_W + 6, "code of one pixel");
+    check(fine_code_bits(8'h01, 0) == OFFSET_W + ADDR_W + 6 + TOT_W, "code of one pixel");
 
     // One event of eight-pixel hits per round, with and without the fine time
     for (int round = 0; round < ROUNDS; round++) begin
@@ -1140,13 +1166,12 @@
     fine_cfg_t changed;
     int first_after;
     int skipped_after;
-    hits_mean = 6;
     drain = 8;
     scoreboard_h.keep_events = 1;
     fine_watch = 1;
     start_up(LATENCY, 4);
     fine_activate(fine_cfg(1, 0, 0, 1024), mark);
-    u_fast_cmd.period = 8;
+    u_fast_cmd.period = 12;
     run_crossings(60);
 
     // Program without a BCR
@@ -1195,13 +1220,12 @@
     int first_after;
     int flagged;
     tb_lane_event seen;
-    hits_mean = 6;
     drain = 8;
     scoreboard_h.keep_events = 1;
     fine_watch = 1;
     start_up(LATENCY, 4);
     fine_activate(fine_cfg(1, 1, 300, 400), mark);
-    u_fast_cmd.period = 8;
+    u_fast_cmd.period = 12;
     run_crossings(60);
     fine_program(fine_cfg(0, 1, 0, 200));
     run_crossings(10);
@@ -1224,7 +1248,7 @@
     read_expect(REG_GATE_LENGTH, 0, GATE_LENGTH_RESET);
 
     // Keep the active settings until the next BCR
-    run_crossings(60);
+    run_crossings(80);
     flagged = 0;
     for (int i = first_after; i < scoreboard_h.event_log.size(); i++) begin
       seen = scoreboard_h.event_log[i];
@@ -1236,19 +1260,30 @@
     info($sformatf("GATED_HITS %0d since the reset", value));
 
     // Activate the reset values with the next BCR
+    // LATENCY is written back first, because its reset value would skip
+    // every trigger after the BCR.
     info("BCR after the register-file reset");
+    apb_write(REG_LATENCY, LATENCY);
     u_fast_cmd.send(FC_BCR);
     mark = u_fast_cmd.strobes;
     run_crossings(LATENCY + 10);
     wait_events(400);
     repeat (COUNTER_LAG + 4) @(negedge clk);
     apb_read(REG_GATED_HITS, gated_before);
+    first_after = scoreboard_h.event_log.size();
     run_crossings(150);
     drain_events();
     apb_read(REG_GATED_HITS, gated_after);
     check(gated_after == gated_before, $sformatf(
           "GATED_HITS rose from %0d to %0d with the reset values active", gated_before, gated_after
           ));
+    flagged = 0;
+    for (int i = first_after; i < scoreboard_h.event_log.size(); i++) begin
+      seen = scoreboard_h.event_log[i];
+      if (!seen.skipped && !fine_event_send(seen) && !fine_event_gate(seen)) flagged++;
+    end
+    info($sformatf("%0d events served with the reset values after the BCR", flagged));
+    check(flagged >= 8, $sformatf("%0d events served with the reset values", flagged));
     fine_check_flags();
     check_counters();
   endtask

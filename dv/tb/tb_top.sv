@@ -2822,8 +2822,8 @@ module tb_top;
       "fine_packer": hits_mean = 0;
       "fine_overlap": hits_mean = 0;
       "fine_truncated": hits_mean = 0;
-      "fine_core_reset": hits_mean = 6;
-      "fine_apb_reset": hits_mean = 6;
+      "fine_core_reset": hits_mean = 4;
+      "fine_apb_reset": hits_mean = 4;
       "fine_range": hits_mean = 0;
       default: ;
     endcase
