@@ -49,6 +49,10 @@ module tb_lane_rx
   longint unsigned first_blocks = 0;
   longint unsigned waiting_blocks = 0;
   longint unsigned waiting_event_blocks = 0;
+  longint unsigned waiting_idles_inside = 0;
+  longint unsigned waiting_idles_outside = 0;
+  longint unsigned waiting_service_inside = 0;
+  longint unsigned waiting_service_outside = 0;
   longint unsigned events_seen = 0;
   longint unsigned cut_events = 0;
   bit measure = 0;
@@ -228,11 +232,17 @@ module tb_lane_rx
     logic [63:0] raw;
     logic [63:0] payload;
     bit is_event;
+    bit is_idle;
+    bit is_service;
     bit waiting;
+    bit within_event;
     blocks++;
     sync = block[1:0];
     raw = block[65:2];
     is_event = 0;
+    is_idle = 0;
+    is_service = 0;
+    within_event = in_event;
     waiting = in_event || scoreboard_h.model.data_waiting();
     check(sync == SYNC_DATA || sync == SYNC_CTRL, $sformatf("bad sync header %b", sync));
 
@@ -284,6 +294,7 @@ module tb_lane_rx
         BT_IDLE: begin
           check(payload[63:8] == 0, $sformatf("idle with payload %016h", payload));
           idle_blocks++;
+          is_idle = 1;
         end
         BT_HEADER: begin
           check(!in_event, "header inside an event");
@@ -323,6 +334,7 @@ module tb_lane_rx
         BT_SERVICE: begin
           scoreboard_h.on_service(payload[15:8], payload[31:16], payload[63:32]);
           service_blocks++;
+          is_service = 1;
         end
         default: begin
           check(0, $sformatf("unknown block type %02h", payload[7:0]));
@@ -335,6 +347,10 @@ module tb_lane_rx
     if (measure && waiting) begin
       waiting_blocks++;
       if (is_event) waiting_event_blocks++;
+      if (is_idle && within_event) waiting_idles_inside++;
+      if (is_idle && !within_event) waiting_idles_outside++;
+      if (is_service && within_event) waiting_service_inside++;
+      if (is_service && !within_event) waiting_service_outside++;
     end
   endfunction
 

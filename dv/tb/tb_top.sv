@@ -1296,6 +1296,13 @@ module tb_top;
          u_lane.blocks
          ));
     info($sformatf(
+         "blocks not carrying event data while it waits: %0d idles and %0d service frames inside events, %0d idles and %0d service frames between them",
+         u_lane.waiting_idles_inside,
+         u_lane.waiting_service_inside,
+         u_lane.waiting_idles_outside,
+         u_lane.waiting_service_outside
+         ));
+    info($sformatf(
          "service: %0d READBACK writes, %0d refused, %0d readback frames, %0d monitor frames",
          readbacks_written,
          readbacks_refused,
