@@ -522,8 +522,9 @@ Channel                How the harness drives it
 =====================  ======================================================
 Fast command           A strobe at least 12 cycles after the previous one,
                        with any command code (5 to 7 included) and any tag.
-Configuration          LATENCY 1 to 4, WINDOW 1 to 4, CAL_DELAY 1 to 511 and
-                       any CAL_TAG, free in every cycle.
+Configuration          LATENCY 1 to 4, WINDOW 1 to 4, CAL_DELAY 1 to 511,
+                       any CAL_TAG, any FINE_CTRL and GATE_START, and
+                       GATE_LENGTH 1 to 1,024, free in every cycle.
 Close                  The ingress is always ready, because it holds no
                        record. The expire's ready is its own.
 Decide result          All four groups return an empty list for crossing
@@ -552,11 +553,13 @@ Property       Statement
 =============  ===============================================================
 decide_order   The ``k``-th decision of ``tgr_trig`` (served, skipped or
                lost) belongs to the ``k``-th trigger of the port: it carries
-               that trigger's tag and L1ID, and no decision is made without a
+               that trigger's tag and L1ID and the fine-time settings active
+               after its strobe's BCR, and no decision is made without a
                trigger.
 header_order   The ``k``-th header that the encoder takes belongs to the
                ``k``-th decision that was not lost. It carries the tag, the
-               L1ID and the skipped flag of that decision, and its lost field
+               L1ID, the skipped flag and the SEND and GATE flags of that
+               decision, and its lost field
                equals the number of lost decisions since the previous kept
                one (saturating at 255). No header leaves without a decision.
 trailer_bound  When the encoder takes the header of a served event, and its
