@@ -49,6 +49,10 @@ module tb_lane_rx
   longint unsigned first_blocks = 0;
   longint unsigned waiting_blocks = 0;
   longint unsigned waiting_event_blocks = 0;
+  longint unsigned waiting_idles_inside = 0;
+  longint unsigned waiting_idles_outside = 0;
+  longint unsigned waiting_service_inside = 0;
+  longint unsigned waiting_service_outside = 0;
   longint unsigned events_seen = 0;
   longint unsigned cut_events = 0;
   bit measure = 0;
@@ -165,11 +169,13 @@ module tb_lane_rx
     logic [1:0] pixels;
     logic [PIXELS-1:0] hitmap;
     logic [31:0] tot;
+    logic [FINE_W-1:0] fine;
     rec_t rec;
     position = 0;
     for (int n = 0; n < current.hit_count; n++) begin
       offset = int'(pull(position, OFFSET_W));
       addr   = ADDR_W'(pull(position, ADDR_W));
+      fine   = current.send ? FINE_W'(pull(position, FINE_W)) : '0;
       root   = 2'(pull(position, 2));
       hitmap = 0;
 
@@ -194,11 +200,12 @@ module tb_lane_rx
       for (int i = 0; i < PIXELS; i++) begin
         if (hitmap[i]) tot[4*i+:4] = 4'(pull(position, TOT_W));
       end
+      rec.fine = fine;
       rec.addr = addr;
       rec.hitmap = hitmap;
       rec.tot = tot;
       rec.stamp = 0;
-      current.hits.push_back(make_key(offset, rec));
+      current.hits.push_back(make_key(offset, rec, current.send));
     end
 
     // Check the padding and the block count
@@ -225,11 +232,17 @@ module tb_lane_rx
     logic [63:0] raw;
     logic [63:0] payload;
     bit is_event;
+    bit is_idle;
+    bit is_service;
     bit waiting;
+    bit within_event;
     blocks++;
     sync = block[1:0];
     raw = block[65:2];
     is_event = 0;
+    is_idle = 0;
+    is_service = 0;
+    within_event = in_event;
     waiting = in_event || scoreboard_h.model.data_waiting();
     check(sync == SYNC_DATA || sync == SYNC_CTRL, $sformatf("bad sync header %b", sync));
 
@@ -281,10 +294,12 @@ module tb_lane_rx
         BT_IDLE: begin
           check(payload[63:8] == 0, $sformatf("idle with payload %016h", payload));
           idle_blocks++;
+          is_idle = 1;
         end
         BT_HEADER: begin
           check(!in_event, "header inside an event");
-          check(payload[63:50] == 0, $sformatf("header with payload %016h", payload));
+          check(payload[63:54] == 0 && payload[51:50] == 0, $sformatf(
+                "header with payload %016h", payload));
           current = new();
           current.tag = payload[12:8];
           current.bcid = payload[21:13];
@@ -292,6 +307,8 @@ module tb_lane_rx
           current.window = int'(payload[40:38]);
           current.skipped = payload[41];
           current.lost = int'(payload[49:42]);
+          current.send = payload[52];
+          current.gate = payload[53];
           current.header_cycle = cycle;
           stream.delete();
           data_blocks = 0;
@@ -317,6 +334,7 @@ module tb_lane_rx
         BT_SERVICE: begin
           scoreboard_h.on_service(payload[15:8], payload[31:16], payload[63:32]);
           service_blocks++;
+          is_service = 1;
         end
         default: begin
           check(0, $sformatf("unknown block type %02h", payload[7:0]));
@@ -329,6 +347,10 @@ module tb_lane_rx
     if (measure && waiting) begin
       waiting_blocks++;
       if (is_event) waiting_event_blocks++;
+      if (is_idle && within_event) waiting_idles_inside++;
+      if (is_idle && !within_event) waiting_idles_outside++;
+      if (is_service && within_event) waiting_service_inside++;
+      if (is_service && !within_event) waiting_service_outside++;
     end
   endfunction
 
@@ -339,8 +361,8 @@ module tb_lane_rx
       // Discard an event cut by the core reset and take the next idle from all ones
       if (in_event) begin
         cut_events++;
-        info($sformatf("core reset cuts event L1ID %0d after %0d data blocks", current.l1id,
-                       data_blocks));
+        info($sformatf(
+             "core reset cuts event L1ID %0d after %0d data blocks", current.l1id, data_blocks));
       end
       descrambler = '1;
       expect_idle = 1;
