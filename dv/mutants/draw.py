@@ -470,6 +470,7 @@ def main():
         existing = [row for row in existing if row[0] != args.replace]
         args.units, kinds, args.count = gone[0][1], (gone[0][4],), 1
         drawn.discard(gone[0][1])
+        taken = {(row[2], row[3]) for row in existing}
 
     # Collect candidates per unit and kind
     files = sorted(path for path in glob.glob(os.path.join(ROOT, "rtl", "tgr_*.sv"))
