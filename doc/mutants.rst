@@ -10,7 +10,7 @@ selects a mutant.
 The mutants are kept in ``dv/mutants/mutants.tsv``. The table is drawn once
 by ``dv/mutants/draw.py`` and committed before any run. A row is removed only
 if its mutant does not build or its line no longer exists, and a later draw
-only adds rows for units or files that have none yet. A row whose line is
+only adds rows. A row whose line is
 gone is replaced with ``draw.py --append --replace <id>``, which draws one new
 line of the same unit and kind under the next free id.
 
@@ -89,6 +89,22 @@ applies to them. The 21 lines are too few of the 775 control candidates of the
 tree for a share of the 15 control rows, so the stage got the one row of the
 minimum, ``m39``, and no datapath row. The table holds 38 rows.
 
+A unit that already has rows gets new rows when its RTL is changed. These
+rows are drawn with ``--append --since REV``, which takes only the candidate
+lines that ``git diff REV`` shows as added or changed, in units with or
+without rows. Lines that already have a row are skipped, and ``--count`` is
+shared over the changed lines alone. The fine time and the time gate changed
+seven units (``ingress``, ``alloc``, ``trig``, ``walk``, ``evb``, ``enc`` and
+``csr``). Their rows ``m40`` to ``m52`` were drawn from the lines changed
+since ``9733950``, the last commit before those edits::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 13 --since 9733950 \
+        --units "ingress alloc trig walk evb enc csr"
+
+The changed lines hold 20 control and 23 datapath candidates. A count of 13
+gives each unit one control row and one datapath row. ``alloc`` has no changed
+datapath candidate, so it got one row. The table holds 51 rows.
+
 Reading the table
 -----------------
 
@@ -133,8 +149,12 @@ Running the mutants
 -------------------
 
 ``make mutants`` runs ``dv/mutants/run.sh``, which takes the options
-``--units "NAME ..."``, ``--jobs N`` (half the processors by default) and
-``--table FILE``. To run single rows, give a table file that holds the header
+``--units "NAME ..."``, ``--jobs N`` and ``--table FILE``. The number of jobs
+is taken from ``MUTANT_JOBS`` when that is set, also under ``make mutants``,
+and is half the processors otherwise. Each Verilator build of a copy
+runs ``TGR_BUILD_JOBS`` jobs, or one per processor when that is unset, so you
+should set both on a shared machine. ``TGR_TEST_BUILD`` is cleared, so that every copy is built in
+its own folder. To run single rows, give a table file that holds the header
 and only those rows. For every selected row, the runner copies ``rtl/``,
 ``dv/`` and the ``Makefile`` into ``build/mutants/ID/``, replaces the
 recorded old line with the new one (the match nearest to the recorded line
@@ -173,37 +193,43 @@ numbers of seven rows (alloc, bucket and csr) were moved to follow their
 statements after edits above them, and those rows were run again. The line
 of ``m03`` (the free-count update of ``tgr_alloc_group``) was rewritten when
 the free-list sums were moved ahead of the link check, so ``m03`` left the
-table and ``m31`` was drawn in its place. Every row was killed except
-``m19``, which was proved equivalent. No row is waived.
+table and ``m31`` was drawn in its place. The fine-time edits moved the
+statements of 22 rows of the seven changed units, and their lines were moved
+with them. For ``m08`` and ``m11`` the move changes the planted line. With
+the old numbers, ``m08`` would have gone into the hit branch of the packer in
+``tgr_enc`` instead of the header branch, and ``m11`` into ``ST_TRAILER`` of
+``tgr_evb`` instead of ``ST_SKIP_TRAILER``. Every row was killed except
+``m19`` and ``m48``, which were proved equivalent. No row is waived.
 
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived
 =======  ======  ========  ==========  =========
 agg      6       6         0           0
-alloc    3       3         0           0
+alloc    4       4         0           0
 bucket   2       2         0           0
-csr      2       2         0           0
-enc      2       2         0           0
-evb      2       2         0           0
+csr      4       4         0           0
+enc      4       4         0           0
+evb      4       4         0           0
 expire   2       2         0           0
-ingress  3       3         0           0
+ingress  5       4         1           0
 lane     2       2         0           0
 quad     2       2         0           0
-trig     7       6         1           0
-walk     5       5         0           0
+trig     9       8         1           0
+walk     7       7         0           0
 =======  ======  ========  ==========  =========
 
-The rows of the ten units of ``tgr_top`` were measured by ``make mutants``.
-The rows ``m32`` to ``m38`` of ``agg`` and ``quad`` were measured by
-``bash dv/mutants/run.sh --units "agg quad" --jobs 2``, and the older rows
-were not run again with them. Row ``m39`` of the input stage was measured
-alone by ``bash dv/mutants/run.sh --table FILE --units agg --jobs 1``, where
-``FILE`` held the header of the table and that row, and no other row was run
-with it. Each new row was killed at its first run, so no test was added for
-them. Four of them were stopped by an assertion of the design rather than by
-a check of the testbench. A copy of ``m39`` with the assertion section of
-``tgr_agg_in`` removed still failed ``agg_stage_ready``, first on a read of
-``STATUS``.
+All 51 rows were measured together by ``make mutants`` with
+``MUTANT_JOBS=2`` and ``TGR_BUILD_JOBS=1``. The rows ``m32`` to ``m39`` of
+``agg`` and ``quad`` had been measured on their own when they were drawn, and
+each was killed at its first run, so no test was added for them. A copy of
+``m39`` with the assertion section of ``tgr_agg_in`` removed still failed
+``agg_stage_ready``, first on a read of ``STATUS``.
+
+The rows ``m40`` to ``m52`` and the moved rows ``m01``, ``m02``, ``m08``,
+``m11``, ``m14`` and ``m31`` were first run alone with
+``bash dv/mutants/run.sh --table FILE``, where ``FILE`` held the header of
+the table and those rows. Every moved row was killed. Of the new rows, ``m43``
+and ``m48`` survived that run, and the others were killed.
 
 =====  ===============  ===================================================
 Row    Test             First failure
@@ -216,10 +242,54 @@ m36    agg_src          assertion ``a_pointers`` of ``tgr_agg_src``
 m37    quad_regs        assertion ``a_error_in_access`` of ``tgr_quad``
 m38    quad_regs        assertion ``a_rdata_in_read`` of ``tgr_quad``
 m39    agg_stage_ready  assertion ``a_count`` of ``tgr_agg_in``
+m40    alloc            assertion ``a_pf_valid_ahead`` of ``tgr_alloc_group``
+m41    csr              a write of 0x401 to ``GATE_LENGTH`` answered without
+                        an error
+m42    csr              ``GATED_HITS`` read 0xFFFFFFFF after 252 increments
+m43    enc_split_stall  assertion ``a_split_tail`` of ``tgr_enc``
+m44    enc              a hit word sent as a control word
+m45    walk             assertion ``a_gated_not_sent`` of ``tgr_evb``
+m46    walk             no progress for 20000 cycles (cycle watchdog)
+m47    ingress          a record with the wrong sequence number
+m49    trig             a scrub pulse without an upset
+m50    trig             assertion ``a_gate_stop`` of ``tgr_trig_time``
+m51    walk             assertion ``a_hit_gated`` of ``tgr_walk``
+m52    walk             assertion ``a_hit_gated`` of ``tgr_walk``
 =====  ===============  ===================================================
+
+Six of the new rows were stopped by an assertion of the design. A copy of
+each with the assertion section of its file removed still failed its test on
+a check of the testbench:
+
+=====  =========================================================
+Row    First failure without the assertions
+=====  =========================================================
+m40    the pool and the reads in flight hold 9 entries with no
+       record pending, more than the pool depth
+m43    word 70 differs from the model
+m45    a hit that the model does not expect in event 0
+m50    a dispatched gate whose end is not start plus length
+m51    a hit outside the gate that is not marked gated
+m52    a hit inside the gate that is marked gated
+=====  =========================================================
+
+``m43`` shifts the tail of a split code up while the packer still holds its
+first piece. The test ``enc`` sends only events without the fine time, whose
+codes always fit in a word, so it never reaches that line. The test
+``enc_split_stall`` was added for this row. It sends events with the fine
+time, half of whose hits have the longest code, and stalls the output for 2
+to 30 cycles at a time, so that split codes wait on a full output queue.
+``enc_long`` and ``enc_mixed`` also stop ``m43`` with ``a_split_tail``.
+
+``m48`` sets the default of the skid entry in ``tgr_ingress_port`` to all
+ones instead of zeros. Every field of the entry is assigned below the
+default, so the default never reaches an output.
+``dv/mutants/equivalent/m48.eqy`` proves the changed block equal to the
+original. A gate that leaves the fine time out of the entry fails the same
+proof on its eight bits, so the proof does see the default.
 
 ``m19`` changes ``covered_age_r <= latency`` to ``covered_age_r < latency``
 in the row count of trigger admission. When the two are equal, both
 branches give zero rows. ``dv/mutants/equivalent/m19.eqy`` proves the
-changed block equal to the original with eqy, and ``make mutants`` reruns
-that proof.
+changed block equal to the original with eqy. ``make mutants`` reruns both
+proofs before the rows.
