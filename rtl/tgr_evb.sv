@@ -72,6 +72,8 @@ module tgr_evb
   logic [NUM_WALKS-1:0] end_corrected_r;
   logic drop_gated;
   logic gated_r;
+  logic [WALK_W-1:0] next_slot;
+  logic kept_ready_r;
 
   // Slot buffers
   logic [NUM_WALKS-1:0] buf_push;
@@ -119,7 +121,8 @@ module tgr_evb
   end
 
   // Remember walk starts and ends
-  assign started = (starts_r != begun_r);
+  assign started   = (starts_r != begun_r);
+  assign next_slot = begun_r[WALK_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,8 +156,15 @@ module tgr_evb
     drop_gated = 1'b0;
     unique case (state_r)
       ST_HEADER: begin
-        o_ev_ready = i_rst_n && out_ready && (i_ev.skipped || started);
-        out_data.item.kind = ITEM_HEADER;
+        // Hold a gated event's header until a hit to send or the walk's end
+        // is there, so the lane finds its first data word ready.
+        o_ev_ready = i_rst_n && out_ready
+            && (i_ev.skipped || (started && (!i_ev.gate || kept_ready_r)));
+        if (started && buf_valid[next_slot] && buf_head[next_slot].gated) begin
+          drop_gated = 1'b1;
+          buf_pop[next_slot] = 1'b1;
+        end
+        out_data.item.kind   = ITEM_HEADER;
         out_data.item.header = i_ev;
         if (i_ev_valid && o_ev_ready) begin
           out_push  = 1'b1;
@@ -225,6 +235,18 @@ module tgr_evb
       if ((state_r == ST_HITS) && out_push) begin
         hits_r <= hits_r + 1'b1;
       end
+    end
+  end
+
+  // Note a hit to send or an ended walk in the next slot
+  // The flag is one cycle old, which is safe because neither condition is
+  // undone outside the hit state of that slot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_ready_r <= 1'b0;
+    end else begin
+      kept_ready_r <= (buf_valid[next_slot] && !buf_head[next_slot].gated)
+          || (ended_r[next_slot] && !buf_valid[next_slot]);
     end
   end
 
@@ -337,8 +359,16 @@ module tgr_evb
 
   a_gated_drop_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   drop_gated |-> (state_r == ST_HITS) && buf_valid[slot_r] && !out_push)
-  else $error("tgr_evb: gated hit dropped outside the hit state");
+                   drop_gated |-> ((state_r == ST_HITS) && buf_valid[slot_r] && !out_push)
+                   || ((state_r == ST_HEADER) && started && buf_valid[next_slot]))
+  else $error("tgr_evb: gated hit dropped outside its event");
+
+  a_gated_header_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_HEADER) && i_ev_valid && o_ev_ready && !i_ev.skipped && i_ev.gate
+                   |-> (buf_valid[next_slot] && !buf_head[next_slot].gated)
+                   || (ended_r[next_slot] && !buf_valid[next_slot]))
+  else $error("tgr_evb: gated header sent with nothing to follow it");
 
   a_gated_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -346,8 +376,10 @@ module tgr_evb
   else $error("tgr_evb: gated hit held at the head of its buffer");
 
   a_gated_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gated |-> state_r == ST_HITS)
-  else $error("tgr_evb: gated pulse outside the hit state");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gated |-> $past(
+      state_r
+  ) inside {ST_HEADER, ST_HITS})
+  else $error("tgr_evb: gated pulse outside the header and hit states");
 
   a_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (buf_push & buf_full) == '0)
