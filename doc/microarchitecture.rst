@@ -635,6 +635,14 @@ not include it, and ``o_gated`` pulses one cycle later into the counter
 increments of ``tgr_csr``. A run of gated hits costs one cycle per hit and
 never waits for the lane, so a gated event ends as soon as its walk does.
 
+The header of an event with GATE set is held until the slot buffer of its
+walk holds a hit to send at its head, or the walk has ended with the buffer
+empty. Gated hits at the head of that buffer are dropped while the header
+waits. The walk starts its chains from the oldest crossing, and a gate that
+removes the oldest crossing would otherwise let the header go out with
+nothing behind it, so that the lane sent an idle inside the event. The hold
+costs header latency only while the first hits of the walk are gated.
+
 Coder
 ~~~~~
 
