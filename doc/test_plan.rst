@@ -834,6 +834,17 @@ ECR directly before and after a TRIG                   ecr_l1id
 Configuration copy repaired, also on a BCR strobe      scrub
 PRBS mode entered and left                             prbs
 First block after a core reset                         every test
+Event sent with the fine time                          hit_loss_12_fine,
+                                                       fine_packer
+Hit with fine time 0 or 255 sent                       hit_loss_12_fine
+Event built with the gate                              lane_efficiency_gate,
+                                                       fine_gate_edges
+Hit on an edge of the gate                             fine_gate_edges
+Event with every hit gated                             fine_gate_empty
+Gate reaching past the window                          fine_gate_empty,
+                                                       fine_gate_full
+Skipped event with fine-time flags                     fine_bcr_change
+Settings changed at a BCR with triggers in flight      fine_bcr_change, mixed
 =====================================================  ======================
 
 Requirements and their tests

@@ -250,6 +250,14 @@ plan_counters = {
     "Readback frame dropped at a register-file reset": ["frames dropped at a register-file reset"],
     "Held frame sent after a register-file reset": ["old frames after a register-file reset"],
     "Two frames held on a raw lane at a reset": ["two raw frames after a register-file reset"],
+    "Event sent with the fine time": ["events with the fine time"],
+    "Hit with fine time 0 or 255 sent": ["hits at fine time 0 or 255 sent"],
+    "Event built with the gate": ["gated events"],
+    "Hit on an edge of the gate": ["hits on a gate edge"],
+    "Event with every hit gated": ["events with every hit gated"],
+    "Gate reaching past the window": ["gates past the window"],
+    "Skipped event with fine-time flags": ["skipped events with flags"],
+    "Settings changed at a BCR with triggers in flight": ["settings changed with triggers in flight"],
 }
 plan = []
 try:
