@@ -198,7 +198,9 @@ statements of 22 rows of the seven changed units, and their lines were moved
 with them. For ``m08`` and ``m11`` the move changes the planted line. With
 the old numbers, ``m08`` would have gone into the hit branch of the packer in
 ``tgr_enc`` instead of the header branch, and ``m11`` into ``ST_TRAILER`` of
-``tgr_evb`` instead of ``ST_SKIP_TRAILER``. Every row was killed except
+``tgr_evb`` instead of ``ST_SKIP_TRAILER``. The header hold of gated events
+in ``tgr_evb`` then moved the four ``evb`` rows once more, and they were run
+again on that RTL with ``--units evb``. Every row was killed except
 ``m19`` and ``m48``, which were proved equivalent. No row is waived.
 
 =======  ======  ========  ==========  =========
