@@ -31,6 +31,26 @@ module tb_matrix
   int fine_low = 0;
   int fine_high = FINE_MAX;
 
+  // Fine times come from a generator of their own (xorshift32), so that
+  // every other draw of a run stays that of a matrix without fine time. The
+  // seed is mixed with the instance path to give each matrix of a chip its
+  // own sequence.
+  logic [31:0] fine_state = '0;
+
+  function automatic logic [31:0] fine_random();
+    string path;
+    if (fine_state == 0) begin
+      path = $sformatf("%m");
+      fine_state = 32'(seed) * 32'h9E37_79B9 + 32'd1;
+      foreach (path[i]) fine_state = fine_state * 32'd31 + 32'(path[i]);
+      if (fine_state == 0) fine_state = 32'd1;
+    end
+    fine_state ^= fine_state << 13;
+    fine_state ^= fine_state >> 17;
+    fine_state ^= fine_state << 5;
+    return fine_state;
+  endfunction
+
   // Per-port queues in release order, directed records first
   queued_t queue[NUM_PORTS][$];
   rec_t directed[NUM_PORTS][$];
@@ -45,8 +65,10 @@ module tb_matrix
 
   // Draw a fine time
   function automatic logic [FINE_W-1:0] draw_fine();
-    if (urange(1, FINE_EDGE_EVERY) == 1) return FINE_W'(urange(0, 1) ? fine_high : fine_low);
-    return FINE_W'(urange(fine_low, fine_high));
+    logic [31:0] value;
+    value = fine_random();
+    if (value % FINE_EDGE_EVERY == 0) return FINE_W'(value[31] ? fine_high : fine_low);
+    return FINE_W'(fine_low + int'(value[30:8] % 23'(fine_high - fine_low + 1)));
   endfunction
 
   // Build one random record of the current crossing
