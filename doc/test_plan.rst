@@ -1485,6 +1485,73 @@ A core reset restarts the BCID and the L1ID at 0, so the model checks the
 header BCID and L1ID of every trigger from the reset on, also before the first
 BCR and ECR.
 
+Fine time and time gate
+-----------------------
+
+The matrix model draws a fine time for every record, uniform over the
+crossing, from a generator of its own so that the other draws of a seed are
+those of release 1.1, and it draws 0 and 255 at a fixed small share. The
+reference model follows the programmed and active settings as the
+specification gives them, builds every event with the settings of its
+trigger's strobe, applies the gate to each hit time and predicts GATED_HITS.
+The lane receiver decodes each event in the format that its header's
+``P[52]`` names, and the scoreboard compares the fine time of every hit. The
+random test ``mixed`` draws the settings, with changes written between BCRs
+and activated while triggers are in flight.
+
+==========================  ==================================================
+Test                        What it checks
+==========================  ==================================================
+fine_gate_edges             records at hit times GATE_START - 1, GATE_START,
+                            GATE_START + GATE_LENGTH - 1 and GATE_START +
+                            GATE_LENGTH for several gates, exactly the inside
+                            ones sent, GATED_HITS exact
+fine_gate_full              a gate of 1,024 from 0 keeps every hit, a gate of
+                            512 from 768 keeps times 768 to 1,023 (F1)
+fine_gate_boundary          a gate across a crossing boundary keeps one
+                            slice of time (F4)
+fine_gate_empty             a gate past the window and a gate that keeps
+                            nothing: header and trailer, no data blocks
+fine_gate_alone             reset values, then GATE set alone keeps every hit
+                            and the header shows ``P[53]`` only (F5)
+fine_bcr_change             settings changed at BCRs with triggers served,
+                            skipped and in flight and the lane stalled, every
+                            header with the flags of its own strobe (F6)
+fine_packer                 the 69-bit code at every one of the 64 bit
+                            positions of a data block
+fine_overlap                overlapping triggers that keep a record in one
+                            event and gate it in the other
+fine_truncated              an uncorrectable link under the gate: the gate
+                            applies to the readable prefix
+fine_core_reset             a core reset in mid-traffic with changed
+                            programmed settings, which it activates, and an
+                            APB access and a record in the first cycle after
+fine_apb_reset              a register-file reset in mid-traffic: programmed
+                            settings back to reset values, active ones kept
+                            until the next BCR, an APB access in the first
+                            cycle after
+fine_range                  out-of-range and partial-strobe writes answer
+                            ``o_pslverr`` and change nothing, edge values are
+                            taken
+hit_loss_12_fine,           the hit-loss runs with SEND set, three seeds each
+hit_loss_20_fine
+lane_efficiency_gate        lane_efficiency_op with SEND and GATE set, gate of
+                            512 from 256, three seeds (F8)
+lane_load_fine_24           SEND set, no gate, one trigger per 24 crossings,
+                            monitor frames off, three seeds (F2)
+latency_target_fine,        the header latency targets with SEND and GATE
+latency_target_500_fine     set, three seeds each
+==========================  ==================================================
+
+The unit benches add ``walk_gate`` (the gate of every walk against the
+bench's own rule, including the gates of F1), ``enc_long`` (the longest code
+at every bit position and its rate), ``enc_mixed`` (both formats back to
+back) and ``enc_split_stall`` (split codes behind a stalled output). The
+tgr_quad bench adds the gated load points ``quad_load_n1_gate``,
+``quad_load_n2_gate`` and ``quad_load_n4_gate`` on three seeds each (F3 and
+F7), and the tgr_agg bench sends random fine-time flags in the source headers
+and checks that they pass unchanged.
+
 Bonded shared lanes
 -------------------
 
