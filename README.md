@@ -8,7 +8,9 @@ every triggered window as one event on a 64b/66b lane. The chip carries four
 identical instances. For the outer layers, the chip-level readout core
 `tgr_quad` joins the four instances to a companion block, `tgr_agg`, which
 sends their frames over one, two or four bonded lanes (see Bonded shared
-lanes below).
+lanes below). Every record carries a fine time inside its crossing, which an
+event can send with each hit and use in a time gate that keeps only the hits
+of a programmed interval of the window (see Fine time and time gate below).
 
 ```
  8 column groups          fast command            APB4
@@ -43,6 +45,10 @@ lanes below).
   credits.
 - Events in trigger order, skipped-event headers and lost-trigger counts.
 - Binary-tree hitmap code, ToT of hit pixels only, barrel packer.
+- An 8-bit fine time in every record, stored with the hit and sent in its
+  hit code on request, and a time gate per event over the fine time and
+  crossing offset, with its settings carried by every trigger from its
+  strobe.
 - IEEE 802.3 64b/66b framing with the x^58 + x^39 + 1 scrambler, idles,
   register readback and monitoring frames, and a PRBS-31 test mode.
 - A raw lane mode, requested at `i_lane_raw` and shown at `o_lane_raw`, that
@@ -111,7 +117,10 @@ bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
 
 ## Release status
 
-This tree holds release 1.1. It contains the instance `tgr_top` and the
+This tree holds release 1.1 and the RTL, specification and tests of the
+fine time and time gate of release 2.0 (see Fine time and time gate below).
+Release 2.0 is not yet named, because its layouts, synthesis and gate-level
+runs are not complete (see Known issues). Release 1.1 contains the instance `tgr_top` and the
 chip-level readout core `tgr_quad` with its companion block `tgr_agg`, which
 sends the frames of four instances over one, two or four bonded lanes.
 Against release 1.0 of the instance, release 1.1 brings these changes:
@@ -261,10 +270,50 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Synthesized netlist of `tgr_quad` in a chip test | passes | `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (232,762, 255,491, 240,020 and 251,295 checks, build 247 to 286 s), and `quad_bonded_n4` on seed 104 (303,294 checks) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
 | Whole netlist of `tgr_quad` started from X | every control output known after reset | `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 768,991 cells (compile 119 s, run 90 s, 7.7 GB) | `make -C syn gl-quad` |
 
+## Fine time and time gate
+
+Release 2.0 adds a per-hit fine time for 4D tracking. The record on every
+column-group port of `tgr_top` and `tgr_quad` is 70 bits wide: `fine[7:0]`,
+the arrival time in 1/256 of a crossing after the start of the crossing of
+its stamp, sits in bits 69:62 above the 62 bits of release 1.0, so a matrix
+without fine time ties those bits to zero. The stored entry is
+`{addr, hitmap, tot, fine}` (61 of the 64 bits of a buffer word), because
+the sublist of an entry already names its crossing.
+
+Four registers control it: FINE_CTRL (SEND, GATE), GATE_START (0 to 1,023),
+GATE_LENGTH (1 to 1,024, reset 1,024) and the counter GATED_HITS. The
+settings become active on the BCR strobe, like LATENCY and WINDOW, and every
+trigger carries the active settings of its strobe to its event, so a change
+never splits an event. With SEND set, each hit code carries the fine time
+after the region address. With GATE set, a hit of a served event is sent
+only when its time `offset * 256 + fine` lies in
+`GATE_START <= time < GATE_START + GATE_LENGTH`, the end taken in 11 bits.
+Headers show the settings in `P[52]` and `P[53]`. With every setting at its
+reset value the instance sends the events of release 1.0 bit for bit. The
+specification is in [doc/interface.rst](doc/interface.rst) (Fine time and
+time gate) and the design in
+[doc/microarchitecture.rst](doc/microarchitecture.rst).
+
+The fine time costs lane capacity: about 0.81 data blocks per hit instead
+of 0.69. With the fine time and no gate, the specification states the limit
+of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
+
+| Figure | Requirement | Result | Measured by |
+|---|---|---|---|
+| Records lost with the fine time sent and no gate, 200,000 crossings, LATENCY 500, WINDOW 4, one trigger per 40 crossings | none at 12 hits per crossing; under 0.1 % at 20, every loss counted; on each of three seeds | 0 of 2,400,512, 2,396,852 and 2,399,250 records at 12, and 0 of 3,998,012, 3,999,532 and 3,999,587 at 20, no event truncated, every fine time compared | `make test` (`hit_loss_12_fine`, `hit_loss_20_fine` and their `_seed2` and `_seed3` runs) |
+| Lane efficiency with SEND and GATE set, GATE_START 256, GATE_LENGTH 512, 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, nothing skipped or lost, on each of three seeds | 97.58 %, 97.63 % and 97.58 % over 53,668, 51,316 and 51,276 blocks, no idle inside an event, none skipped or lost | `make test` (`lane_efficiency_gate` and its `_seed2` and `_seed3` runs) |
+| The fine time sent with no gate at one trigger per 24 crossings, 12 hits per crossing, LATENCY 500, WINDOW 4, monitor frames off, 50,000 crossings | nothing skipped or lost, on each of three seeds | none skipped or lost on any seed (2,046, 2,075 and 2,075 events) | `make test` (`lane_load_fine_24` and its `_seed2` and `_seed3` runs) |
+| Header latency on an idle instance with SEND and GATE set | within 120 cycles | 75 cycles worst at LATENCY 16 and 69 cycles at LATENCY 500, both at WINDOW 4 (57 cycles with the settings off) | `make test` (`latency_target_fine`, `latency_target_500_fine` and their extra seeds) |
+| Bonded load points with SEND and GATE set, GATE_START 256, GATE_LENGTH 512 | nothing skipped or lost, on each of three seeds | QUAD_GATE | `make test` (`quad_load_n1_gate`, `quad_load_n2_gate`, `quad_load_n4_gate` and their extra seeds) |
+| Routed units changed for the fine time, worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC | no negative slack, no router violation | `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps) and `tgr_csr` (+421.2 ps, +15.3 ps, 91, 14.9 ps) close with 0 router violations. `tgr_evb` closed (+547.1 ps, +20.6 ps, 184, 16.9 ps) on the RTL before the header hold of a gated event, and its committed port report is of that layout. `tgr_ingress`, `tgr_alloc`, `tgr_trig` and `tgr_walk` are not laid out on this RTL (see Known issues) | `make pnr PNR_UNITS=...` |
+
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| Release 2.0 closure runs not complete | On the RTL of the fine time, `tgr_enc` and `tgr_csr` are laid out and close. `tgr_evb` was laid out before the header hold of a gated event and must be laid out again. `tgr_ingress`, `tgr_alloc`, `tgr_trig` and `tgr_walk` are not laid out on it, so their committed port reports are those of release 1.1: the first layout of `tgr_trig` was stopped by the kernel for lack of memory during detailed routing while a second layout ran beside it. `make -C syn boundary`, `make synth` of `tgr_top` and `tgr_quad`, `make -C syn gl` and `gl-test` have not been run on this RTL, nor `make regress SEEDS=100` and `make regress-quad SEEDS=100` (the mixed test passed on its 14 listed seeds and on seeds 1 to 20 and 101 to 160 of an earlier state of this RTL). |
+| SCRUBBED counts a cycle of active-copy repairs once | The active LATENCY, WINDOW and fine-time settings of `tgr_trig` share one repair pulse into SCRUBBED, so two active registers repaired in the same cycle count once, where the specification counts every repaired copy. This was so for LATENCY and WINDOW in release 1.1 already. |
+| GATED_HITS is checked as a range when an event is cut | The specification does not say how many hits of an event cut by a core reset, a counter clear or a register-file reset are counted, or how many of a truncated event's records the gate saw. The testbench then checks GATED_HITS between bounds, and exactly in every other case. `fine_truncated` checks its own events exactly. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
