@@ -639,6 +639,42 @@ module tb_agg;
 
   // Scoreboard
 
+  // Event frames delivered whole, by path and fine-time flags of the header
+  longint unsigned flag_frames[2][1<<HEADER_FLAGS_W];
+
+  initial begin
+    foreach (flag_frames[b, f]) flag_frames[b][f] = 0;
+  end
+
+  function automatic void count_flags(tb_agg_frame got);
+    if (got.blocks.size() == 0 || !is_header(got.blocks[0])) return;
+    flag_frames[got.bonded][header_flags(got.blocks[0])]++;
+  endfunction
+
+  // Two frames that differ only in the fine-time flags of their headers
+  function automatic bit only_flags_differ(tb_agg_frame got, tb_agg_frame want);
+    logic [BLOCK_W-1:0] mask;
+    if (got.blocks.size() != want.blocks.size() || got.blocks.size() == 0) return 0;
+    if (!is_header(got.blocks[0]) || !is_header(want.blocks[0])) return 0;
+    if (header_flags(got.blocks[0]) == header_flags(want.blocks[0])) return 0;
+    mask = '1;
+    mask[2+HEADER_SEND_BIT+:HEADER_FLAGS_W] = '0;
+    if ((got.blocks[0] & mask) !== (want.blocks[0] & mask)) return 0;
+    for (int i = 1; i < got.blocks.size(); i++) begin
+      if (got.blocks[i] !== want.blocks[i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Check that a path carried headers with every pattern of the flags
+  function automatic void check_flag_patterns(bit bonded);
+    for (int f = 0; f < (1 << HEADER_FLAGS_W); f++) begin
+      check(flag_frames[bonded][f] > 0, $sformatf(
+            "no event frame with SEND %0d GATE %0d delivered on the %s lanes", f % 2, f / 2,
+            bonded ? "bonded" : "independent"));
+    end
+  endfunction
+
   function automatic void match(int source, tb_agg_frame got);
     tb_agg_frame want;
     last_delivery = cycle;
@@ -683,6 +719,7 @@ module tb_agg;
               "source %0d: frame taken before a core reset of tgr_agg delivered after it", source));
         void'(expect_q[source].pop_front());
         matched++;
+        count_flags(got);
         return;
       end
 
@@ -691,6 +728,10 @@ module tb_agg;
         void'(expect_q[source].pop_front());
         lost++;
         continue;
+      end
+      if (only_flags_differ(got, want)) begin
+        check(0, $sformatf("source %0d: header %016h arrived with the fine-time flags of %016h",
+                           source, want.blocks[0][BLOCK_W-1:2], got.blocks[0][BLOCK_W-1:2]));
       end
       check(0, $sformatf("source %0d: %s received, expected %s", source, got.text(),
                          want.text()));
@@ -725,6 +766,17 @@ module tb_agg;
     u_rx.report();
     info($sformatf("%0d frames matched, %0d removed by resets, %0d bit-exact lane blocks",
                    matched, lost, exact_blocks));
+    info($sformatf(
+         "event frames by header SEND/GATE 0/0, 1/0, 0/1, 1/1: bonded %0d %0d %0d %0d, independent %0d %0d %0d %0d",
+         flag_frames[1][0],
+         flag_frames[1][1],
+         flag_frames[1][2],
+         flag_frames[1][3],
+         flag_frames[0][0],
+         flag_frames[0][1],
+         flag_frames[0][2],
+         flag_frames[0][3]
+         ));
     $display("%s: %0d passed, %0d failed", test_name, tb_pkg::checks_passed,
              tb_pkg::checks_failed);
     if (tb_pkg::checks_failed > 0) $fatal(1, "%s failed", test_name);

@@ -108,7 +108,10 @@ package tb_agg_pkg;
     payload = random_payload();
     payload[7:0] = BT_HEADER;
     payload[40:38] = 3'($urandom_range(1, 4));
-    payload[63:50] = '0;
+
+    // Keep the random fine-time flags, which tgr_agg must pass unchanged
+    payload[63:54] = '0;
+    payload[HEADER_SOURCE_LSB+:SOURCE_W] = '0;
     return ctrl_block(payload);
   endfunction
 
@@ -148,7 +151,7 @@ package tb_agg_pkg;
     if (sync != SYNC_CTRL) return 0;
     case (payload[7:0])
       BT_IDLE: return payload[63:8] == 0;
-      BT_HEADER: return payload[63:50] == 0;
+      BT_HEADER: return payload[63:54] == 0 && payload[HEADER_SOURCE_LSB+:SOURCE_W] == 0;
       BT_TRAILER: return payload[63:31] == 0;
       BT_SERVICE: return 1;
       default: return 0;
@@ -160,12 +163,26 @@ package tb_agg_pkg;
     if (sync != SYNC_CTRL) return 0;
     case (raw[7:0])
       BT_IDLE: return raw[63:8] == 0;
-      BT_HEADER: return raw[63:52] == 0;
+      BT_HEADER: return raw[63:54] == 0;
       BT_TRAILER: return raw[63:31] == 0;
       BT_MARKER: return raw[MARKER_PATTERN_LSB+:MARKER_PATTERN_W] == MARKER_PATTERN;
       BT_ABORT: return raw[63:12] == 0;
       default: return 0;
     endcase
+  endfunction
+
+  // Fine-time flags of a header, {GATE, SEND}
+  localparam int HEADER_SEND_BIT = 52;
+  localparam int HEADER_FLAGS_W = 2;
+
+  function automatic bit is_header(logic [BLOCK_W-1:0] block);
+    return block[1:0] == SYNC_CTRL && block[9:2] == BT_HEADER;
+  endfunction
+
+  function automatic logic [HEADER_FLAGS_W-1:0] header_flags(logic [BLOCK_W-1:0] block);
+    logic [63:0] payload;
+    payload = block[BLOCK_W-1:2];
+    return payload[HEADER_SEND_BIT+:HEADER_FLAGS_W];
   endfunction
 
   // Clear the source field of a header or service block

@@ -31,6 +31,7 @@
     check(matched > 2000, $sformatf("only %0d frames in the test", matched));
     check(u_rx.marker_rounds > 100, $sformatf("only %0d marker rounds in the test",
                                               u_rx.marker_rounds));
+    check_flag_patterns(1);
     check_counters("agg_bonded");
   endtask
 
@@ -60,6 +61,7 @@
     check(exact_blocks > 10000, $sformatf("only %0d lane blocks compared", exact_blocks));
     check(u_rx.handover_markers == NUM_LANES, $sformatf("%0d handover markers, expected %0d",
                                                         u_rx.handover_markers, NUM_LANES));
+    check_flag_patterns(0);
     check_counters("agg_independent");
   endtask
 
@@ -116,6 +118,8 @@
     check(came_on_checks > 0, "no lane came on in a resize");
     info($sformatf("%0d lanes came on in a resize", came_on_checks));
     check(u_rx.prbs_rounds > 0, "no PRBS round seen");
+    check_flag_patterns(1);
+    check_flag_patterns(0);
     check_counters("agg_mode_change");
   endtask
 

@@ -517,7 +517,9 @@ module tb_bond_rx
         idle_blocks++;
       end
       BT_HEADER: begin
-        if (payload[63:50] != 0) bad_block(lane, entry, "is a header with reserved bits set");
+        if (payload[63:54] != 0 || payload[51:50] != 0) begin
+          bad_block(lane, entry, "is a header with reserved bits or a source set");
+        end
         if (ind_open[lane]) begin
           error($sformatf("lane %0d: header inside an event", lane));
           cut_frames++;
@@ -563,7 +565,7 @@ module tb_bond_rx
     end
     case (payload[7:0])
       BT_HEADER: begin
-        if (payload[63:52] != 0) bad_block(lane, entry, "is a header with reserved bits set");
+        if (payload[63:54] != 0) bad_block(lane, entry, "is a header with reserved bits set");
         if (frame_open) begin
           error($sformatf(
                 "lane %0d: header of source %0d inside a frame of source %0d",
