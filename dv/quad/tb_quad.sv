@@ -167,9 +167,9 @@ module tb_quad;
         stall_percent = 20;
         crossings = 3000;
       end
-      "quad_load_n1": hits_mean = 2;
-      "quad_load_n2": hits_mean = 6;
-      "quad_load_n4": hits_mean = 12;
+      "quad_load_n1", "quad_load_n1_gate": hits_mean = 2;
+      "quad_load_n2", "quad_load_n2_gate": hits_mean = 6;
+      "quad_load_n4", "quad_load_n4_gate": hits_mean = 12;
       "quad_mode_changes", "quad_held_reset", "quad_prbs_hold", "quad_agg_reset",
           "quad_instance_reset", "quad_stall": begin
         hits_mean = 3;
@@ -188,6 +188,14 @@ module tb_quad;
       drain = 64;
       trig_spacing = 20;
       crossings = 20000;
+    end
+    if (name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_gate") begin
+      fine_settings = '{
+          send: 1'b1,
+          gate: 1'b1,
+          start: TIME_W'(LOAD_GATE_START),
+          length: GATE_W'(LOAD_GATE_LENGTH)
+      };
     end
   endfunction
 
@@ -214,6 +222,9 @@ module tb_quad;
       "quad_load_n1": test_load(1);
       "quad_load_n2": test_load(2);
       "quad_load_n4": test_load(4);
+      "quad_load_n1_gate": test_load(1);
+      "quad_load_n2_gate": test_load(2);
+      "quad_load_n4_gate": test_load(4);
       "quad_latency": test_latency();
       "quad_raw_latency": test_raw_latency();
       "quad_mode_changes": test_mode_changes();

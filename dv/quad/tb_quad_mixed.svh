@@ -21,6 +21,8 @@
     int trigger_rates;
     int register_resets;
     int reads;
+    int fine_writes;
+    int fine_writes_waiting;
   } quad_tally_t;
 
   quad_tally_t quad_count = '{default: 0};
@@ -122,6 +124,61 @@
     quad_count.config_writes++;
   endtask
 
+  // Draw fine-time settings, the ends of each range now and then
+  function automatic fine_cfg_t draw_fine();
+    int starts[4] = '{0, 256, 768, GATE_START_MAX};
+    int lengths[4] = '{GATE_LENGTH_MIN, 256, 512, GATE_LENGTH_MAX};
+    fine_cfg_t settings;
+    settings.send = 1'(urange(0, 1));
+    settings.gate = 1'(urange(0, 1));
+    if (urange(0, 2) == 0) settings.start = TIME_W'(starts[urange(0, 3)]);
+    else settings.start = TIME_W'(urange(0, GATE_START_MAX));
+    if (urange(0, 2) == 0) settings.length = GATE_W'(lengths[urange(0, 3)]);
+    else settings.length = GATE_W'(urange(GATE_LENGTH_MIN, GATE_LENGTH_MAX));
+    return settings;
+  endfunction
+
+  // Write fine-time settings to one instance or all of them
+  // Half of the time no BCR follows, so the new settings wait for a later
+  // one while the triggers keep the active settings.
+  task automatic mixed_fine();
+    /* verilator no_inline_task */
+    fine_cfg_t settings;
+    int first;
+    int last;
+    first = int'(urange(0, INSTANCES - 1));
+    last = first;
+    if (urange(0, 2) == 0) begin
+      first = 0;
+      last  = INSTANCES - 1;
+    end
+    for (int k = first; k <= last; k++) begin
+      settings = draw_fine();
+      case (urange(0, 5))
+        0: inst_write(k, REG_FINE_CTRL, {30'd0, settings.gate, settings.send});
+        1: begin
+          inst_write(k, REG_GATE_START, 32'(settings.start));
+          inst_write(k, REG_GATE_LENGTH, 32'(settings.length));
+        end
+        2: begin
+          // Refused values change nothing
+          inst_write(k, REG_GATE_START, 32'(urange(GATE_START_MAX + 1, 4095)));
+          inst_write(k, REG_GATE_LENGTH, urange(0, 1) ? 32'd0 : 32'(GATE_LENGTH_MAX + 1));
+          inst_write(k, REG_FINE_CTRL, 32'(urange(4, 15)));
+          write_fine(k, settings);
+        end
+        default: write_fine(k, settings);
+      endcase
+      mixed_note($sformatf("instance %0d programmed %s", k, fine_text(models[k].prog_fine)));
+    end
+    if (urange(0, 1) == 0) begin
+      u_fast_cmd.send(FC_BCR);
+    end else begin
+      quad_count.fine_writes_waiting++;
+    end
+    quad_count.fine_writes++;
+  endtask
+
   // Register-file reset alone; MODE returns to independent
   task automatic mixed_register_reset();
     /* verilator no_inline_task */
@@ -182,6 +239,41 @@
          quad_count.trigger_rates,
          quad_count.reads
          ));
+    info($sformatf("drawn: %0d fine-time writes, %0d of them with no BCR right after",
+                   quad_count.fine_writes, quad_count.fine_writes_waiting));
+  endfunction
+
+  // Fine-time events and gated hits seen by the models
+  function automatic void mixed_fine_report();
+    longint unsigned fine_events;
+    longint unsigned gate_events;
+    longint unsigned gated;
+    longint unsigned all_gated;
+    longint unsigned changes;
+    longint unsigned with_fine;
+    fine_events = 0;
+    gate_events = 0;
+    gated = 0;
+    all_gated = 0;
+    changes = 0;
+    with_fine = 0;
+    for (int k = 0; k < INSTANCES; k++) begin
+      fine_events += models[k].points.fine_events;
+      gate_events += models[k].points.gate_events;
+      gated += models[k].points.gated_seen;
+      all_gated += models[k].points.all_gated_events;
+      changes += models[k].points.fine_changes_in_flight;
+      with_fine += fine_hits[k];
+    end
+    info($sformatf(
+         "fine time: %0d served events with SEND, %0d with GATE, %0d hits gated, %0d events gated whole, %0d hits with their fine time, %0d setting changes with triggers in flight",
+         fine_events,
+         gate_events,
+         gated,
+         all_gated,
+         with_fine,
+         changes
+         ));
   endfunction
 
   task automatic test_mixed();
@@ -197,6 +289,7 @@
     mixed_window = int'(urange(1, WIN_MAX));
     hits_mean = 2.0 + real'(urange(0, 60)) / 10.0;
     start_up(mixed_latency, mixed_window, urange(0, 1) ? 0 : LANE_COUNTS[urange(0, 2)]);
+    mixed_fine();
     lanes_stall(stall_percent);
     u_fast_cmd.random_triggers = 1;
     done = 0;
@@ -246,6 +339,7 @@
         quad_count.trigger_rates++;
       end else if (action < 131) mixed_register_reset();
       else if (action < 150) mixed_read();
+      else if (action < 162) mixed_fine();
 
       if (done >= next_report) begin
         info($sformatf("crossing %0d of %0d: %0d records, %0d events, %s", done, crossings,
@@ -262,6 +356,7 @@
     if (mode_prbs) change_mode(mode_lanes);
     drain_events();
     mixed_report();
+    mixed_fine_report();
     for (int j = 0; j < INSTANCES; j++) check_counters(j);
     check_agg_counters(0);
   endtask

@@ -23,6 +23,10 @@ package tb_quad_pkg;
 
   typedef logic [BLOCK_BITS-1:0] block_bits_t;
 
+  // Fine-time flags of a header
+  localparam int HEADER_SEND_BIT = 52;
+  localparam int HEADER_GATE_BIT = 53;
+
   // Pick one of two texts without padding the shorter one
   function automatic string pick(bit first, string when_set, string when_clear);
     if (first) return when_set;
@@ -162,6 +166,7 @@ package tb_quad_pkg;
   longint unsigned events_delivered[BOARDS];
   longint unsigned service_delivered[BOARDS];
   longint unsigned late_events[BOARDS];
+  longint unsigned fine_hits[BOARDS];
   longint unsigned header_misses = 0;
 
   // Fresh models and boards
@@ -184,6 +189,7 @@ package tb_quad_pkg;
       lossy[k].delete();
       lossy_dropped[k] = 0;
       cut_events[k] = 0;
+      fine_hits[k] = 0;
       board_active[k] = k < INSTANCES;
     end
     for (int l = 0; l < LANES; l++) begin
@@ -204,11 +210,15 @@ package tb_quad_pkg;
   endfunction
 
   // Take a trigger whose event vanished off a board, counted as dropped
+  // The instance counted the gated hits of a served event that vanished.
   function automatic void drop_lossy(int k, tb_trigger trig);
     trig.received = 1;
     lossy_dropped[k]++;
     models[k].tally.dropped_events++;
     if (trig.verdict != MUST_SERVE) models[k].tally.dropped_skips++;
+    if (trig.verdict != MUST_SKIP) begin
+      models[k].tally.gated_extra += longint'(models[k].gated_in_window(trig));
+    end
   endfunction
 
   // Keep the events in flight of an instance that enters its core reset
@@ -327,11 +337,13 @@ package tb_quad_pkg;
   endfunction
 
   // Decode the hits of an event from its data payloads
+  // The header's SEND flag tells whether each hit carries its fine time.
   function automatic void decode_hits(int source, tb_lane_event event_seen,
                                       const ref logic [63:0] words[$]);
     int position;
     int offset;
     logic [ADDR_W-1:0] addr;
+    logic [FINE_W-1:0] fine;
     logic [1:0] root;
     logic [1:0] pairs;
     logic [1:0] pixels;
@@ -342,6 +354,7 @@ package tb_quad_pkg;
     for (int n = 0; n < event_seen.hit_count; n++) begin
       offset = int'(pull(words, position, OFFSET_W));
       addr   = ADDR_W'(pull(words, position, ADDR_W));
+      fine   = event_seen.send ? FINE_W'(pull(words, position, FINE_W)) : '0;
       root   = 2'(pull(words, position, 2));
       hitmap = 0;
 
@@ -366,11 +379,13 @@ package tb_quad_pkg;
       for (int i = 0; i < PIXELS; i++) begin
         if (hitmap[i]) tot[4*i+:4] = 4'(pull(words, position, TOT_W));
       end
+      rec.fine = fine;
       rec.addr = addr;
       rec.hitmap = hitmap;
       rec.tot = tot;
       rec.stamp = 0;
-      event_seen.hits.push_back(make_key(offset, rec));
+      event_seen.hits.push_back(make_key(offset, rec, event_seen.send));
+      if (event_seen.send) fine_hits[source]++;
     end
 
     // Check the padding and the block count
@@ -546,8 +561,11 @@ package tb_quad_pkg;
     event_seen.window = int'(payload[40:38]);
     event_seen.skipped = payload[41];
     event_seen.lost = int'(payload[49:42]);
+    event_seen.send = payload[HEADER_SEND_BIT];
+    event_seen.gate = payload[HEADER_GATE_BIT];
     event_seen.header_cycle = header_cycle(source, payload, cycle);
-    check(payload[63:50] == 0, $sformatf("source %0d: header with payload %016h", source, payload));
+    check(payload[63:54] == 0 && payload[51:50] == 0, $sformatf(
+          "source %0d: header with payload %016h", source, payload));
     for (int i = 1; i + 1 < blocks.size(); i++) begin
       check(block_kind(blocks[i]) == KIND_DATA, $sformatf(
             "source %0d: block %0d of event L1ID %0d is %03h", source, i, event_seen.l1id,

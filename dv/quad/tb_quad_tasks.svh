@@ -86,6 +86,14 @@
     status = decode_status(value);
   endtask
 
+  // Program the fine-time settings of one instance
+  task automatic write_fine(int k, fine_cfg_t settings);
+    /* verilator no_inline_task */
+    inst_write(k, REG_FINE_CTRL, {30'd0, settings.gate, settings.send});
+    inst_write(k, REG_GATE_START, 32'(settings.start));
+    inst_write(k, REG_GATE_LENGTH, 32'(settings.length));
+  endtask
+
   // Lanes on in a mode, lanes 0 for independent mode
   function automatic logic [3:0] lanes_on(int lanes);
     return lanes == 0 ? 4'hF : 4'((1 << lanes) - 1);
@@ -171,6 +179,9 @@
     repeat (2) @(negedge clk);
     if (latency != LAT_RESET) all_write(REG_LATENCY, latency);
     if (window != WIN_RESET) all_write(REG_WINDOW, window);
+    if (fine_settings != FINE_RESET) begin
+      for (int k = 0; k < INSTANCES; k++) write_fine(k, fine_settings);
+    end
     mode_lanes = lanes;
     mode_prbs  = 0;
     if (lanes > 0) agg_write(tgr_agg_pkg::AGG_REG_MODE, mode_value(lanes));
@@ -181,8 +192,8 @@
     u_fast_cmd.send(FC_ECR);
     u_fast_cmd.send(FC_BCR);
     for (int k = 0; k < INSTANCES; k++) g_enable(k, 1);
-    info($sformatf("synchronized with LATENCY %0d WINDOW %0d in %s", latency, window,
-                   mode_text(lanes)));
+    info($sformatf("synchronized with LATENCY %0d WINDOW %0d in %s, %s", latency, window,
+                   mode_text(lanes), fine_text(fine_settings)));
   endtask
 
   // Matrix controls by instance
@@ -342,6 +353,7 @@
     logic [31:0] leaked;
     logic [31:0] truncated;
     logic [31:0] scrubbed;
+    logic [31:0] gated_hits;
     longint tail_lost;
     longint dropped;
     tally_t tally;
@@ -356,6 +368,7 @@
     inst_read(k, REG_LEAKED, leaked);
     inst_read(k, REG_TRUNCATED, truncated);
     inst_read(k, REG_SCRUBBED, scrubbed);
+    inst_read(k, REG_GATED_HITS, gated_hits);
     tally = models[k].tally;
     tail_lost = 0;
     foreach (models[k].pending[i]) begin
@@ -406,6 +419,19 @@
           leaked
           ));
     check(scrubbed == 0, $sformatf("instance %0d: SCRUBBED reads %0d", k, scrubbed));
+
+    // Gated hits of the events received, and of events that may have counted theirs unseen
+    info($sformatf(
+         "instance %0d: GATED_HITS %0d, model %0d gated in received events, %0d of them maybe counted in part, %0d more maybe counted",
+         k,
+         gated_hits,
+         tally.gated_hits,
+         tally.gated_short,
+         tally.gated_extra + models[k].gated_in_flight()
+         ));
+    check_range($sformatf("instance %0d GATED_HITS", k), gated_hits,
+                longint'(tally.gated_hits) - longint'(tally.gated_short),
+                tally.gated_hits + tally.gated_extra + models[k].gated_in_flight());
   endtask
 
   // Read the counters of tgr_agg

@@ -2,9 +2,11 @@
 
   localparam int LOAD_LATENCY = 500;
   localparam int LOAD_WINDOW = 4;
+  localparam int LOAD_GATE_START = 256;
+  localparam int LOAD_GATE_LENGTH = 512;
   localparam int LANE_COUNTS[3] = '{1, 2, 4};
 
-  localparam logic [11:0] READABLE_REGS[18] = '{
+  localparam logic [11:0] READABLE_REGS[22] = '{
       REG_ID,
       REG_STATUS,
       REG_LATENCY,
@@ -22,7 +24,11 @@
       REG_UNCORRECTABLE,
       REG_LEAKED,
       REG_TRUNCATED,
-      REG_SCRUBBED
+      REG_SCRUBBED,
+      REG_FINE_CTRL,
+      REG_GATE_START,
+      REG_GATE_LENGTH,
+      REG_GATED_HITS
   };
 
   // Pulse the core reset of one instance
@@ -182,19 +188,25 @@
   endtask
 
   // Operating load on the bonded lanes
+  // The fine-time settings of every instance are those of fine_settings.
   task automatic test_load(int lanes);
     /* verilator no_inline_task */
     real fraction;
+    real share;
     logic [31:0] value;
+    longint unsigned triggers;
+    longint unsigned received;
+    longint unsigned with_fine;
     allow_capacity_skip = 0;
     info($sformatf(
-         "load: N = %0d, %.1f hits per crossing per instance, LATENCY %0d WINDOW %0d, trigger spacing %0d, %0d crossings",
+         "load: N = %0d, %.1f hits per crossing per instance, LATENCY %0d WINDOW %0d, trigger spacing %0d, %0d crossings, %s",
          lanes,
          hits_mean,
          LOAD_LATENCY,
          LOAD_WINDOW,
          trig_spacing,
-         crossings
+         crossings,
+         fine_text(fine_settings)
          ));
     start_up(LOAD_LATENCY, LOAD_WINDOW, lanes);
 
@@ -219,6 +231,32 @@
     check(waiting_slots > 0, "no slot taken while a frame waits");
     check(fraction * 100.0 >= real'(SLOT_EFFICIENCY_PERCENT), $sformatf(
           "slot efficiency %.4f below 0.%0d", fraction, SLOT_EFFICIENCY_PERCENT));
+
+    // Lane load per trigger, to compare with the estimate of the event format
+    triggers = models[0].trigger_count;
+    share = rounds_seen > 0 ? real'(frame_slots) / real'(rounds_seen * lanes) : 0.0;
+    info($sformatf(
+         "lane load: %0d frame blocks for %0d triggers, %.1f blocks per trigger, %.4f of the bonded slots",
+         frame_slots,
+         triggers,
+         triggers > 0 ? real'(frame_slots) / real'(triggers) : 0.0,
+         share
+         ));
+
+    // Every hit received carries the fine time of its record when SEND is set
+    received = 0;
+    with_fine = 0;
+    for (int k = 0; k < INSTANCES; k++) begin
+      received += boards[k].hits_received;
+      with_fine += fine_hits[k];
+    end
+    info($sformatf("%0d hits received, %0d of them with their fine time compared", received,
+                   with_fine));
+    check(received > 0, "no hit received");
+    if (fine_settings.send) begin
+      check(with_fine == received, $sformatf(
+            "%0d of %0d hits received without the fine time", received - with_fine, received));
+    end
     for (int k = 0; k < INSTANCES; k++) begin
       check(models[k].tally.skipped == 0 && models[k].tally.trig_lost == 0, $sformatf(
             "instance %0d: %0d triggers skipped, %0d lost", k, models[k].tally.skipped,
@@ -228,6 +266,9 @@
             models[k].tally.no_entry));
       inst_read(k, REG_LOST_HITS, value);
       check(value == 0, $sformatf("instance %0d: LOST_HITS reads %0d", k, value));
+      if (fine_settings.gate) begin
+        check(models[k].tally.gated_hits > 0, $sformatf("instance %0d: no hit gated", k));
+      end
       check_counters(k);
     end
     check_agg_counters(1);
@@ -897,6 +938,31 @@
     for (int k = 0; k < INSTANCES; k++) expect_read({3'(k), REG_LATENCY}, 0, 40);
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_MODE}, 0, 0);
 
+    // Fine-time registers of every instance through the chip map
+    info("fine-time registers");
+    for (int k = 0; k < INSTANCES; k++) begin
+      expect_read({3'(k), REG_FINE_CTRL}, 0, 0);
+      expect_read({3'(k), REG_GATE_START}, 0, 0);
+      expect_read({3'(k), REG_GATE_LENGTH}, 0, GATE_LENGTH_RESET);
+      expect_read({3'(k), REG_GATED_HITS}, 0, 0);
+      expect_write({3'(k), REG_FINE_CTRL}, 4, 1);
+      expect_write({3'(k), REG_GATE_START}, GATE_START_MAX + 1, 1);
+      expect_write({3'(k), REG_GATE_LENGTH}, 0, 1);
+      expect_write({3'(k), REG_GATE_LENGTH}, GATE_LENGTH_MAX + 1, 1);
+      expect_write({3'(k), REG_GATED_HITS}, 1, 1);
+      expect_write({3'(k), REG_GATE_START}, 100, 1, 4'b0011);
+      expect_write({3'(k), REG_FINE_CTRL}, k, 0);
+      expect_write({3'(k), REG_GATE_START}, 300 * k + 1, 0);
+      expect_write({3'(k), REG_GATE_LENGTH}, 1024 - 100 * k, 0);
+    end
+    for (int k = 0; k < INSTANCES; k++) begin
+      expect_read({3'(k), REG_FINE_CTRL}, 0, k);
+      expect_read({3'(k), REG_GATE_START}, 0, 300 * k + 1);
+      expect_read({3'(k), REG_GATE_LENGTH}, 0, 1024 - 100 * k);
+    end
+    expect_write({3'(5), REG_FINE_CTRL}, 1, 1);
+    expect_read({3'(0), REG_FINE_CTRL}, 0, 0);
+
     // Register rules of tgr_agg
     info("tgr_agg register rules");
     foreach (agg_regs[i]) agg_read(agg_regs[i], value);
@@ -947,6 +1013,9 @@
     presetn = 1;
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_MODE}, 0, 0, 1);
     expect_read({3'(1), REG_LATENCY}, 0, LAT_RESET);
+    expect_read({3'(3), REG_FINE_CTRL}, 0, 0);
+    expect_read({3'(3), REG_GATE_START}, 0, 0);
+    expect_read({3'(3), REG_GATE_LENGTH}, 0, GATE_LENGTH_RESET);
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_AM_PERIOD}, 0, tgr_agg_pkg::AM_PERIOD_RESET);
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_START_LEVEL}, 0,
                 tgr_agg_pkg::START_LEVEL_RESET);
