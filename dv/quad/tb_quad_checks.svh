@@ -168,6 +168,116 @@
   longint unsigned frame_slots = 0;
   longint unsigned striping_errors = 0;
 
+  // Slots without a frame block while a frame waits, by where they fall
+  longint unsigned idle_after_end = 0;
+  longint unsigned idle_in_frame = 0;
+  longint unsigned idle_between = 0;
+
+  // Blocks that tgr_agg holds for the bonded lanes, per source
+  // Every raw block taken from an instance is queued with its take cycle
+  // and leaves the queue when it appears in the merged stream. A block
+  // counts as ready for a round once ready_cycles have passed since its
+  // take, which gives tgr_agg two block slots to move it to the lanes.
+  int ready_cycles = 2 * BLOCK_CYCLES;
+
+  initial begin
+    if ($value$plusargs("ready_cycles=%d", ready_cycles)) begin
+    end
+  end
+
+  typedef struct {
+    longint unsigned cycle;
+    block_kind_e kind;
+  } held_block_t;
+
+  held_block_t agg_held[INSTANCES][$];
+  longint unsigned ready_slots = 0;
+  longint unsigned ready_frame_slots = 0;
+  longint unsigned any_ready_slots = 0;
+  longint unsigned any_ready_frame_slots = 0;
+  longint unsigned held_mismatches = 0;
+  longint unsigned transit_shortest = 64'hFFFF_FFFF;
+
+  always @(posedge clk) begin
+    held_block_t item;
+    for (int k = 0; k < INSTANCES; k++) begin
+      if (!keep_lane_takes || !agg_rst_n || !rst_n[k]) begin
+        agg_held[k].delete();
+      end else if (probe_valid[k] && probe_ready[k] && probe_raw[k]) begin
+        item.cycle = cycle;
+        item.kind = block_kind(probe_block[k]);
+        agg_held[k].push_back(item);
+      end
+    end
+  end
+
+  // Take a block of the merged stream off the queue of its source
+  function automatic void held_leave(int source, take_t taken);
+    held_block_t item;
+    if (agg_held[source].size() == 0 || agg_held[source][0].kind != taken.kind) begin
+      held_mismatches++;
+      agg_held[source].delete();
+      return;
+    end
+    item = agg_held[source].pop_front();
+    if (taken.cycle - item.cycle < transit_shortest) transit_shortest = taken.cycle - item.cycle;
+  endfunction
+
+  // Ready blocks at the head of a source queue, from the first to the end of its frame
+  // A frame that no block has left yet is ready once START_LEVEL of its
+  // blocks or all of them are in, as the merge starts it.
+  function automatic int held_ready(int source, int first, bit started, longint unsigned at,
+                                    output bit complete);
+    int count;
+    complete = 0;
+    count = 0;
+    for (int i = first; i < agg_held[source].size(); i++) begin
+      if (agg_held[source][i].cycle + longint'(ready_cycles) > at) break;
+      count++;
+      if (agg_held[source][i].kind inside {KIND_TRAILER, KIND_SERVICE}) begin
+        complete = 1;
+        break;
+      end
+    end
+    if (!started && !complete && count < agg_model.start_level) return 0;
+    return count;
+  endfunction
+
+  // Slots of a round that tgr_agg could fill with ready blocks
+  function automatic int round_ready_slots(longint unsigned at);
+    int slots;
+    int best;
+    int count;
+    int after;
+    bit complete;
+    slots = 0;
+    after = 0;
+    complete = 1;
+    if (stream_open) begin
+      slots = held_ready(stream_source, 0, 1, at, complete);
+      after = slots;
+    end
+    if (complete && slots < round_lanes) begin
+      best = 0;
+      for (int k = 0; k < INSTANCES; k++) begin
+        count = held_ready(k, k == stream_source ? after : 0, 0, at, complete);
+        if (count > best) best = count;
+      end
+      slots += best;
+    end
+    return slots < round_lanes ? slots : round_lanes;
+  endfunction
+
+  // Whether a source other than that of the open frame holds a ready frame
+  function automatic bit other_frame_ready(longint unsigned at);
+    bit complete;
+    for (int k = 0; k < INSTANCES; k++) begin
+      if (stream_open && k == stream_source) continue;
+      if (held_ready(k, 0, 0, at, complete) > 0) return 1;
+    end
+    return 0;
+  endfunction
+
   // A source has an event due whose header has not been taken yet
   function automatic bit frame_waiting();
     int due;
@@ -199,6 +309,10 @@
     int blocks;
     bit waiting;
     bit idle_seen;
+    bit open_before;
+    bit ended;
+    int ready;
+    bit any_ready;
     markers = 0;
     for (int l = 0; l < round_lanes; l++) begin
       round[l] = lane_takes[l].pop_front();
@@ -218,18 +332,38 @@
 
     // Frame round
     waiting = stream_open || frame_waiting();
+    ready = round_ready_slots(round[0].cycle);
+    any_ready = ready > 0 || other_frame_ready(round[0].cycle);
+    open_before = stream_open;
+    ended = 0;
     blocks = 0;
     idle_seen = 0;
     for (int l = 0; l < round_lanes; l++) begin
+      if (round_measure && waiting && round[l].kind == KIND_IDLE) begin
+        if (ended) idle_after_end++;
+        else if (open_before) idle_in_frame++;
+        else idle_between++;
+      end
       case (round[l].kind)
         KIND_IDLE: idle_seen = 1;
         KIND_HEADER: begin
           stream_open = 1;
           stream_source = int'(round[l].block[53:52]);
+          held_leave(stream_source, round[l]);
           blocks++;
         end
         KIND_TRAILER, KIND_ABORT: begin
+          if (round[l].kind == KIND_TRAILER) held_leave(stream_source, round[l]);
           stream_open = 0;
+          ended = 1;
+          blocks++;
+        end
+        KIND_SERVICE: begin
+          held_leave(int'(round[l].block[17:16]), round[l]);
+          blocks++;
+        end
+        KIND_DATA: begin
+          held_leave(stream_source, round[l]);
           blocks++;
         end
         default: blocks++;
@@ -240,6 +374,14 @@
     if (round_measure && waiting) begin
       waiting_slots += round_lanes;
       waiting_frame_slots += blocks;
+    end
+    if (round_measure) begin
+      ready_slots += ready;
+      ready_frame_slots += blocks < ready ? blocks : ready;
+    end
+    if (round_measure && any_ready) begin
+      any_ready_slots += round_lanes;
+      any_ready_frame_slots += blocks;
     end
   endfunction
 

@@ -4,6 +4,7 @@
   localparam int LOAD_WINDOW = 4;
   localparam int LOAD_GATE_START = 256;
   localparam int LOAD_GATE_LENGTH = 512;
+  localparam int LATE_FRAME_CROSSINGS = 100;
   localparam int LANE_COUNTS[3] = '{1, 2, 4};
 
   localparam logic [11:0] READABLE_REGS[22] = '{
@@ -228,6 +229,27 @@
          rounds_seen,
          marker_rounds_seen
          ));
+    info($sformatf(
+         "slots without a frame block while a frame waits: %0d after the end of a frame in the same round, %0d inside an open frame, %0d between frames",
+         idle_after_end,
+         idle_in_frame,
+         idle_between
+         ));
+    info($sformatf(
+         "ready slot efficiency %.4f: %0d of %0d slots that tgr_agg could fill from blocks it held for %0d cycles carry frame blocks, shortest transit %0d cycles, %0d queue mismatches",
+         ready_slots > 0 ? real'(ready_frame_slots) / real'(ready_slots) : 0.0,
+         ready_frame_slots,
+         ready_slots,
+         ready_cycles,
+         transit_shortest,
+         held_mismatches
+         ));
+    info($sformatf(
+         "slot efficiency while any source holds a ready frame %.4f: %0d of %0d slots carry frame blocks",
+         any_ready_slots > 0 ? real'(any_ready_frame_slots) / real'(any_ready_slots) : 0.0,
+         any_ready_frame_slots,
+         any_ready_slots
+         ));
     check(waiting_slots > 0, "no slot taken while a frame waits");
     check(fraction * 100.0 >= real'(SLOT_EFFICIENCY_PERCENT), $sformatf(
           "slot efficiency %.4f below 0.%0d", fraction, SLOT_EFFICIENCY_PERCENT));
@@ -319,6 +341,26 @@
     end
   endtask
 
+  // Wait until every instance has delivered the event of a trigger
+  // The last of four large events at N = 1 can need more than 20 crossings,
+  // and its header latency is judged all the same.
+  task automatic wait_frames(logic [TAG_W-1:0] tag, longint unsigned strobe_cycle);
+    /* verilator no_inline_task */
+    int found;
+    int waited;
+    waited = 0;
+    do begin
+      found = 0;
+      for (int k = 0; k < INSTANCES; k++) begin
+        foreach (frame_log[k][j]) begin
+          if (frame_log[k][j].tag == tag && frame_log[k][j].header_cycle > strobe_cycle) found++;
+        end
+      end
+      if (found < INSTANCES) u_fast_cmd.wait_strobes(1);
+      waited++;
+    end while (found < INSTANCES && waited < LATE_FRAME_CROSSINGS);
+  endtask
+
   // Header latency on an idle chip at N = 1, 2 and 4
   task automatic test_latency();
     /* verilator no_inline_task */
@@ -342,6 +384,7 @@
           u_fast_cmd.send(FC_TRIG, TAG_W'(i));
           strobe_cycle = cycle;
           u_fast_cmd.wait_strobes(20);
+          wait_frames(TAG_W'(i), strobe_cycle);
           judge_headers(LANE_COUNTS[n], TAG_W'(i), strobe_cycle);
         end
         info($sformatf(
