@@ -185,6 +185,13 @@ test.
 | `agg_fairness` | every source always ready, 800 frames at N = 4 and N = 1: each source gets a quarter within one |
 | `agg_efficiency` | bonded non-marker slots that carry frame blocks while a source waits on a full FIFO, at N = 1, 2 and 4 and with single-block frames |
 
+The source models leave the fine-time flags `P[52]` and `P[53]` of each
+header at random, and the frame comparison includes them next to the source
+field. `agg_bonded` checks that headers with each of the four flag patterns
+arrive on the bonded lanes, `agg_independent` on the independent lanes, and
+`agg_mode_change` on both. A header that differs from the one sent only in
+its flags is reported as such.
+
 ## Results
 
 | Figure | Requirement | Result | Measured by |
