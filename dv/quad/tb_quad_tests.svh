@@ -2,9 +2,12 @@
 
   localparam int LOAD_LATENCY = 500;
   localparam int LOAD_WINDOW = 4;
+  localparam int LOAD_GATE_START = 256;
+  localparam int LOAD_GATE_LENGTH = 512;
+  localparam int LATE_FRAME_CROSSINGS = 100;
   localparam int LANE_COUNTS[3] = '{1, 2, 4};
 
-  localparam logic [11:0] READABLE_REGS[18] = '{
+  localparam logic [11:0] READABLE_REGS[22] = '{
       REG_ID,
       REG_STATUS,
       REG_LATENCY,
@@ -22,7 +25,11 @@
       REG_UNCORRECTABLE,
       REG_LEAKED,
       REG_TRUNCATED,
-      REG_SCRUBBED
+      REG_SCRUBBED,
+      REG_FINE_CTRL,
+      REG_GATE_START,
+      REG_GATE_LENGTH,
+      REG_GATED_HITS
   };
 
   // Pulse the core reset of one instance
@@ -182,19 +189,25 @@
   endtask
 
   // Operating load on the bonded lanes
+  // The fine-time settings of every instance are those of fine_settings.
   task automatic test_load(int lanes);
     /* verilator no_inline_task */
     real fraction;
+    real share;
     logic [31:0] value;
+    longint unsigned triggers;
+    longint unsigned received;
+    longint unsigned with_fine;
     allow_capacity_skip = 0;
     info($sformatf(
-         "load: N = %0d, %.1f hits per crossing per instance, LATENCY %0d WINDOW %0d, trigger spacing %0d, %0d crossings",
+         "load: N = %0d, %.1f hits per crossing per instance, LATENCY %0d WINDOW %0d, trigger spacing %0d, %0d crossings, %s",
          lanes,
          hits_mean,
          LOAD_LATENCY,
          LOAD_WINDOW,
          trig_spacing,
-         crossings
+         crossings,
+         fine_text(fine_settings)
          ));
     start_up(LOAD_LATENCY, LOAD_WINDOW, lanes);
 
@@ -216,9 +229,56 @@
          rounds_seen,
          marker_rounds_seen
          ));
+    info($sformatf(
+         "slots without a frame block while a frame waits: %0d after the end of a frame in the same round, %0d inside an open frame, %0d between frames",
+         idle_after_end,
+         idle_in_frame,
+         idle_between
+         ));
+    info($sformatf(
+         "ready slot efficiency %.4f: %0d of %0d slots that tgr_agg could fill from blocks it held for %0d cycles carry frame blocks, shortest transit %0d cycles, %0d queue mismatches",
+         ready_slots > 0 ? real'(ready_frame_slots) / real'(ready_slots) : 0.0,
+         ready_frame_slots,
+         ready_slots,
+         ready_cycles,
+         transit_shortest,
+         held_mismatches
+         ));
+    info($sformatf(
+         "slot efficiency while any source holds a ready frame %.4f: %0d of %0d slots carry frame blocks",
+         any_ready_slots > 0 ? real'(any_ready_frame_slots) / real'(any_ready_slots) : 0.0,
+         any_ready_frame_slots,
+         any_ready_slots
+         ));
     check(waiting_slots > 0, "no slot taken while a frame waits");
     check(fraction * 100.0 >= real'(SLOT_EFFICIENCY_PERCENT), $sformatf(
           "slot efficiency %.4f below 0.%0d", fraction, SLOT_EFFICIENCY_PERCENT));
+
+    // Lane load per trigger, to compare with the estimate of the event format
+    triggers = models[0].trigger_count;
+    share = rounds_seen > 0 ? real'(frame_slots) / real'(rounds_seen * lanes) : 0.0;
+    info($sformatf(
+         "lane load: %0d frame blocks for %0d triggers, %.1f blocks per trigger, %.4f of the bonded slots",
+         frame_slots,
+         triggers,
+         triggers > 0 ? real'(frame_slots) / real'(triggers) : 0.0,
+         share
+         ));
+
+    // Every hit received carries the fine time of its record when SEND is set
+    received = 0;
+    with_fine = 0;
+    for (int k = 0; k < INSTANCES; k++) begin
+      received += boards[k].hits_received;
+      with_fine += fine_hits[k];
+    end
+    info($sformatf("%0d hits received, %0d of them with their fine time compared", received,
+                   with_fine));
+    check(received > 0, "no hit received");
+    if (fine_settings.send) begin
+      check(with_fine == received, $sformatf(
+            "%0d of %0d hits received without the fine time", received - with_fine, received));
+    end
     for (int k = 0; k < INSTANCES; k++) begin
       check(models[k].tally.skipped == 0 && models[k].tally.trig_lost == 0, $sformatf(
             "instance %0d: %0d triggers skipped, %0d lost", k, models[k].tally.skipped,
@@ -228,6 +288,9 @@
             models[k].tally.no_entry));
       inst_read(k, REG_LOST_HITS, value);
       check(value == 0, $sformatf("instance %0d: LOST_HITS reads %0d", k, value));
+      if (fine_settings.gate) begin
+        check(models[k].tally.gated_hits > 0, $sformatf("instance %0d: no hit gated", k));
+      end
       check_counters(k);
     end
     check_agg_counters(1);
@@ -278,6 +341,26 @@
     end
   endtask
 
+  // Wait until every instance has delivered the event of a trigger
+  // The last of four large events at N = 1 can need more than 20 crossings,
+  // and its header latency is judged all the same.
+  task automatic wait_frames(logic [TAG_W-1:0] tag, longint unsigned strobe_cycle);
+    /* verilator no_inline_task */
+    int found;
+    int waited;
+    waited = 0;
+    do begin
+      found = 0;
+      for (int k = 0; k < INSTANCES; k++) begin
+        foreach (frame_log[k][j]) begin
+          if (frame_log[k][j].tag == tag && frame_log[k][j].header_cycle > strobe_cycle) found++;
+        end
+      end
+      if (found < INSTANCES) u_fast_cmd.wait_strobes(1);
+      waited++;
+    end while (found < INSTANCES && waited < LATE_FRAME_CROSSINGS);
+  endtask
+
   // Header latency on an idle chip at N = 1, 2 and 4
   task automatic test_latency();
     /* verilator no_inline_task */
@@ -301,6 +384,7 @@
           u_fast_cmd.send(FC_TRIG, TAG_W'(i));
           strobe_cycle = cycle;
           u_fast_cmd.wait_strobes(20);
+          wait_frames(TAG_W'(i), strobe_cycle);
           judge_headers(LANE_COUNTS[n], TAG_W'(i), strobe_cycle);
         end
         info($sformatf(
@@ -897,6 +981,31 @@
     for (int k = 0; k < INSTANCES; k++) expect_read({3'(k), REG_LATENCY}, 0, 40);
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_MODE}, 0, 0);
 
+    // Fine-time registers of every instance through the chip map
+    info("fine-time registers");
+    for (int k = 0; k < INSTANCES; k++) begin
+      expect_read({3'(k), REG_FINE_CTRL}, 0, 0);
+      expect_read({3'(k), REG_GATE_START}, 0, 0);
+      expect_read({3'(k), REG_GATE_LENGTH}, 0, GATE_LENGTH_RESET);
+      expect_read({3'(k), REG_GATED_HITS}, 0, 0);
+      expect_write({3'(k), REG_FINE_CTRL}, 4, 1);
+      expect_write({3'(k), REG_GATE_START}, GATE_START_MAX + 1, 1);
+      expect_write({3'(k), REG_GATE_LENGTH}, 0, 1);
+      expect_write({3'(k), REG_GATE_LENGTH}, GATE_LENGTH_MAX + 1, 1);
+      expect_write({3'(k), REG_GATED_HITS}, 1, 1);
+      expect_write({3'(k), REG_GATE_START}, 100, 1, 4'b0011);
+      expect_write({3'(k), REG_FINE_CTRL}, k, 0);
+      expect_write({3'(k), REG_GATE_START}, 300 * k + 1, 0);
+      expect_write({3'(k), REG_GATE_LENGTH}, 1024 - 100 * k, 0);
+    end
+    for (int k = 0; k < INSTANCES; k++) begin
+      expect_read({3'(k), REG_FINE_CTRL}, 0, k);
+      expect_read({3'(k), REG_GATE_START}, 0, 300 * k + 1);
+      expect_read({3'(k), REG_GATE_LENGTH}, 0, 1024 - 100 * k);
+    end
+    expect_write({3'(5), REG_FINE_CTRL}, 1, 1);
+    expect_read({3'(0), REG_FINE_CTRL}, 0, 0);
+
     // Register rules of tgr_agg
     info("tgr_agg register rules");
     foreach (agg_regs[i]) agg_read(agg_regs[i], value);
@@ -947,6 +1056,9 @@
     presetn = 1;
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_MODE}, 0, 0, 1);
     expect_read({3'(1), REG_LATENCY}, 0, LAT_RESET);
+    expect_read({3'(3), REG_FINE_CTRL}, 0, 0);
+    expect_read({3'(3), REG_GATE_START}, 0, 0);
+    expect_read({3'(3), REG_GATE_LENGTH}, 0, GATE_LENGTH_RESET);
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_AM_PERIOD}, 0, tgr_agg_pkg::AM_PERIOD_RESET);
     expect_read({SELECT_AGG, tgr_agg_pkg::AGG_REG_START_LEVEL}, 0,
                 tgr_agg_pkg::START_LEVEL_RESET);
