@@ -305,13 +305,13 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | The fine time sent with no gate at one trigger per 24 crossings, 12 hits per crossing, LATENCY 500, WINDOW 4, monitor frames off, 50,000 crossings | nothing skipped or lost, on each of three seeds | none skipped or lost on any seed (2,046, 2,075 and 2,075 events) | `make test` (`lane_load_fine_24` and its `_seed2` and `_seed3` runs) |
 | Header latency on an idle instance with SEND and GATE set | within 120 cycles | 75 cycles worst at LATENCY 16 and 69 cycles at LATENCY 500, both at WINDOW 4 (57 cycles with the settings off) | `make test` (`latency_target_fine`, `latency_target_500_fine` and their extra seeds) |
 | Bonded load points with SEND and GATE set, GATE_START 256, GATE_LENGTH 512 | nothing skipped or lost, on each of three seeds | QUAD_GATE | `make test` (`quad_load_n1_gate`, `quad_load_n2_gate`, `quad_load_n4_gate` and their extra seeds) |
-| Routed units changed for the fine time, worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC | no negative slack, no router violation | `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps) and `tgr_csr` (+421.2 ps, +15.3 ps, 91, 14.9 ps) close with 0 router violations. `tgr_evb` closed (+547.1 ps, +20.6 ps, 184, 16.9 ps) on the RTL before the header hold of a gated event, and its committed port report is of that layout. `tgr_ingress`, `tgr_alloc`, `tgr_trig` and `tgr_walk` are not laid out on this RTL (see Known issues) | `make pnr PNR_UNITS=...` |
+| Routed units changed for the fine time, worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC | no negative slack, no router violation | `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_csr` (+421.2 ps, +15.3 ps, 91, 14.9 ps) and `tgr_walk` (+385.7 ps, +13.7 ps, 383, 25.4 ps) close with 0 router violations. `tgr_evb` closed (+547.1 ps, +20.6 ps, 184, 16.9 ps) on the RTL before the header hold of a gated event, and its committed port report is of that layout. `tgr_ingress`, `tgr_alloc` and `tgr_trig` are not laid out on this RTL (see Known issues) | `make pnr PNR_UNITS=...` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Release 2.0 closure runs not complete | On the RTL of the fine time, `tgr_enc` and `tgr_csr` are laid out and close. `tgr_evb` was laid out before the header hold of a gated event and must be laid out again. `tgr_ingress`, `tgr_alloc`, `tgr_trig` and `tgr_walk` are not laid out on it, so their committed port reports are those of release 1.1: the first layout of `tgr_trig` was stopped by the kernel for lack of memory during detailed routing while a second layout ran beside it. `make -C syn boundary`, `make synth` of `tgr_top` and `tgr_quad`, `make -C syn gl` and `gl-test` have not been run on this RTL, nor `make regress SEEDS=100` and `make regress-quad SEEDS=100` (the mixed test passed on its 14 listed seeds and on seeds 1 to 20 and 101 to 160 of an earlier state of this RTL). |
+| Release 2.0 closure runs not complete | On the RTL of the fine time, `tgr_enc`, `tgr_csr` and `tgr_walk` are laid out and close. `tgr_evb` was laid out before the header hold of a gated event and must be laid out again. `tgr_ingress`, `tgr_alloc` and `tgr_trig` are not laid out on it, so their committed port reports are those of release 1.1: the first layout of `tgr_trig` was stopped by the kernel for lack of memory during detailed routing while a second layout ran beside it. `make -C syn boundary`, `make synth` of `tgr_top` and `tgr_quad`, `make -C syn gl` and `gl-test` have not been run on this RTL, nor `make regress SEEDS=100` and `make regress-quad SEEDS=100` (the mixed test passed on its 14 listed seeds and on seeds 1 to 20 and 101 to 160 of an earlier state of this RTL). |
 | Bonded slot efficiency below 95 % at the gated N = 4 load point | `quad_load_n4_gate` and its two extra seeds skip and lose nothing, as the target of the gated load points asks, but only 92.3 % of the bonded slots carry frame blocks while a frame waits (93.7 % while another source holds a ready frame), against the 95 % of the `tgr_quad` targets. At N = 1 and 2 the gated points reach 99.9 % and 99.3 %. A gated frame of about 22 blocks starts cut-through at START_LEVEL and then runs dry, because the walk passes every hit, gated or not, through its merge at one hit a cycle, so an instance with half its hits gated makes about 0.4 blocks a cycle while four lanes take 0.67. Frames are not interleaved, so the other sources wait. Dropping gated hits before the merge would remove the limit. The three runs are listed as known. |
 | `quad_load_n1_hits3` now misses on all three seeds | The point is beyond the capacity of one lane (about 41 blocks per trigger for 40 slots), so whether a seed skips depends on its draws. Seed 105 passed on release 1.1. On this RTL and bench it skips triggers for capacity. Why the run differs from release 1.1 with the fine-time settings off was not traced. It is listed as known with its two other seeds. |
 | SCRUBBED counts a cycle of active-copy repairs once | The active LATENCY, WINDOW and fine-time settings of `tgr_trig` share one repair pulse into SCRUBBED, so two active registers repaired in the same cycle count once, where the specification counts every repaired copy. This was so for LATENCY and WINDOW in release 1.1 already. |
