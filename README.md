@@ -85,7 +85,12 @@ passed, 0 failed and 2 known. The last `.ci/run` in a fresh clone with an
 empty `HOME` was made before the four tests of the register-file reset and
 the input stage were added: it passed in 1,614 s on eight cores with
 `TGR_BUILD_JOBS=4`, with `make mutants` at 38 of 38 (37 killed, 1 proved
-equivalent) and `make formal` at 20 of 20.
+equivalent) and `make formal` at 20 of 20. On the present tree with the fine time, `.ci/run`
+in a fresh clone with an empty `HOME` passed in about 38 minutes on eight
+cores with `TGR_BUILD_JOBS=4`, while a layout ran beside it: `make test`
+gave 188 passed, 0 failed and 6 known, `make mutants` 51 of 51 (49 killed,
+2 proved equivalent), `make formal` 20 of 20 and `make coverage` 99.0 % of
+lines and 99.5 % of branches with every cover point hit.
 
 `make test` and `make regress` compile the C++ of each testbench on every
 core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. They build in
@@ -170,7 +175,7 @@ names release 1.0.
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
-| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 98.9 % lines, 99.5 % branch arms | `make coverage` |
+| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines, 99.5 % branch arms on the RTL with the fine time (98.9 % on release 1.1) | `make coverage` |
 | Mutants | every one killed or proved equivalent | 37 of 38 killed (the 8 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL of release 1.1 (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
