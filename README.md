@@ -108,7 +108,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
-| `make mutants` | 38 planted one-line faults, each against its test | yes |
+| `make mutants` | 51 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
@@ -176,7 +176,7 @@ names release 1.0.
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines, 99.5 % branch arms on the RTL with the fine time (98.9 % on release 1.1) | `make coverage` |
-| Mutants | every one killed or proved equivalent | 37 of 38 killed (the 8 rows of `tgr_agg` and `tgr_quad` among them) and 1 proved equivalent by eqy, none waived | `make mutants` |
+| Mutants | every one killed or proved equivalent | 49 of 51 killed (rows m40 to m52 on the lines changed for the fine time among them) and 2 proved equivalent by eqy, none waived | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL of release 1.1 (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 1.1, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks, build 1,003 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
