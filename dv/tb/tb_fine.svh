@@ -1376,3 +1376,5 @@
     fine_check_gated("after every round");
     check_counters();
   endtask
+
+  `include "tb_fine_dense.svh"

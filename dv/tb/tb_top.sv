@@ -2832,6 +2832,10 @@ module tb_top;
       "fine_core_reset": hits_mean = 4;
       "fine_apb_reset": hits_mean = 4;
       "fine_range": hits_mean = 0;
+      "fine_gate_dense": hits_mean = 0;
+      "fine_gate_credit": hits_mean = 0;
+      "fine_gate_alternate": hits_mean = 0;
+      "fine_gate_clear": hits_mean = 0;
       default: ;
     endcase
   endfunction
@@ -2916,6 +2920,10 @@ module tb_top;
       "fine_core_reset": test_fine_core_reset();
       "fine_apb_reset": test_fine_apb_reset();
       "fine_range": test_fine_range();
+      "fine_gate_dense": test_fine_gate_dense();
+      "fine_gate_credit": test_fine_gate_credit();
+      "fine_gate_alternate": test_fine_gate_alternate();
+      "fine_gate_clear": test_fine_gate_clear();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
