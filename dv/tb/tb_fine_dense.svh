@@ -234,51 +234,59 @@
     return count - model_h.gated_in_window(trig);
   endfunction
 
-  // Wait until every event due has arrived, or fail naming the one waited for
+  // Phase of the credit test and the state of its watchdog
+  string credit_phase = "";
+  bit credit_watching = 0;
+
+  // Fail once the free lane takes no event block for a while with an event due
   // A walk that stalls, for example on a credit that never came back, stops
-  // the event data on the lane, so the wait gives up once the free lane has
-  // taken no event block for half the testbench watchdog.
-  task automatic credit_wait(string what);
+  // the event data on the lane. The limit is half that of the testbench
+  // watchdog, so this one fires first and names the event it waited for.
+  task automatic credit_watch();
     /* verilator no_inline_task */
     longint unsigned last_blocks;
-    longint unsigned started;
     int quiet;
+    string header;
     tb_trigger trig;
-    started = cycle;
     last_blocks = u_lane.event_blocks;
     quiet = 0;
-    while (model_h.pending.size() > 0 && quiet < CREDIT_QUIET_CYCLES) begin
+    while (credit_watching) begin
       @(negedge clk);
-      if (u_lane.event_blocks != last_blocks || !lane_ready) quiet = 0;
+      if (u_lane.event_blocks != last_blocks || !lane_ready || !model_h.events_due()) quiet = 0;
       else quiet++;
       last_blocks = u_lane.event_blocks;
+      if (quiet >= CREDIT_QUIET_CYCLES) begin
+        trig = model_h.pending[0];
+        if (u_lane.in_event) header = "taken";
+        else header = "not taken";
+        check(0, $sformatf(
+              "watchdog: %s: no event block for %0d cycles while waiting for the event of trigger %0d (tag %0d L1ID %0d, %0d hits due), its header %s, %0d data blocks of it taken",
+              credit_phase,
+              quiet,
+              trig.index,
+              trig.tag,
+              trig.l1id,
+              credit_hits_due(trig),
+              header,
+              u_lane.in_event ? u_lane.data_blocks : 0
+              ));
+        end_test();
+      end
     end
-    if (model_h.pending.size() > 0) begin
-      trig = model_h.pending[0];
-      check(0, $sformatf(
-            "watchdog: %s: no event block for %0d cycles while waiting for the event of trigger %0d (tag %0d L1ID %0d, %0d hits due), header %s, %0d of its data blocks taken",
-            what,
-            quiet,
-            trig.index,
-            trig.tag,
-            trig.l1id,
-            credit_hits_due(trig),
-            u_lane.in_event ? "taken" : "not taken",
-            u_lane.in_event ? u_lane.data_blocks : 0
-            ));
-      end_test();
-    end
-    info($sformatf("%s: every event arrived, %0d cycles of drain", what, cycle - started));
   endtask
 
   // Random traffic with a trigger every period crossings, then a drain
   task automatic credit_run(string what, int events, int period);
     /* verilator no_inline_task */
+    longint unsigned started;
+    credit_phase = what;
     info($sformatf("%s: %0d triggers, one every %0d crossings", what, events, period));
     u_fast_cmd.period = period;
     run_crossings(events * period);
     u_fast_cmd.period = 0;
-    credit_wait(what);
+    started = cycle;
+    while (model_h.pending.size() > 0) @(negedge clk);
+    info($sformatf("%s: every event arrived, %0d cycles of drain", what, cycle - started));
   endtask
 
   // Every hit gated for a long run, then full events without a reset
@@ -296,6 +304,14 @@
     scoreboard_h.keep_events = 1;
     fine_watch = 1;
     start_up(CREDIT_LATENCY, WIN_MAX);
+    credit_watching = 1;
+    fork
+      credit_watch();
+    join_none
+    dense_polling = 1;
+    fork
+      dense_poll_gated();
+    join_none
 
     // Keep only time 1,023, which no record takes
     u_matrix.fine_high = FINE_MAX - 1;
@@ -346,10 +362,13 @@
           HIT_BUF,
           CREDIT_FILLS
           ));
+    dense_polling = 0;
+    wait (dense_poll_stopped);
     apb_read(REG_GATED_HITS, gated_value);
     check(gated_value == gated_first, $sformatf(
           "GATED_HITS rose from %0d to %0d with no hit outside the gate", gated_first, gated_value
           ));
+    credit_watching = 0;
     drain_events();
     fine_check_flags();
     check_counters();
@@ -482,8 +501,14 @@
   task automatic test_fine_gate_alternate();
     /* verilator no_inline_task */
     fine_start(ALTERNATE_LATENCY, WIN_MAX);
+    dense_polling = 1;
+    fork
+      dense_poll_gated();
+    join_none
     alternate_run(0, 5'd0);
     alternate_run(1, 5'd16);
+    dense_polling = 0;
+    wait (dense_poll_stopped);
     drain_events();
     fine_check_flags();
     fine_check_gated("after both runs");
