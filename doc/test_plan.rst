@@ -1533,6 +1533,33 @@ fine_apb_reset              a register-file reset in mid-traffic: programmed
 fine_range                  out-of-range and partial-strobe writes answer
                             ``o_pslverr`` and change nothing, edge values are
                             taken
+fine_gate_dense             gates of 1 to 16 hit times at the start and the
+                            end of a crossing and across a boundary, WINDOW 4,
+                            40 records in every crossing over all eight ports,
+                            triggers on consecutive strobes and two and three
+                            crossings apart: every event hit by hit,
+                            GATED_HITS exact at the end and, in every read
+                            during the run, between the gated hits of the
+                            events received and those of the events in flight,
+                            three seeds
+fine_gate_credit            250 events with every hit gated, then without a
+                            reset 24 events of about 160 hits with the gate
+                            off and with a gate of the whole window: every
+                            event complete, and a walk that stalls fails
+                            within 20,000 cycles with the event it waited for
+fine_gate_alternate         the gate on and off in turn at BCRs eight
+                            crossings apart, 32 records per crossing, first
+                            one trigger after each BCR, then triggers on both
+                            sides of each BCR with triggers in flight: every
+                            gated event keeps exactly one hit, in its first
+                            crossing, in its last crossing or at time 1,023
+fine_gate_clear             COUNTER_CLEAR swept in steps of 5 cycles across
+                            the counting of the 160 gated hits of one event:
+                            the hits counted before a read and after the clear
+                            that follows it never exceed the hits gated, a
+                            clear after the trailer leaves 0, and reads,
+                            writes to GATED_HITS and refused clears change
+                            nothing
 hit_loss_12_fine,           the hit-loss runs with SEND set, three seeds each
 hit_loss_20_fine
 lane_efficiency_gate        lane_efficiency_op with SEND and GATE set, gate of
@@ -1542,6 +1569,9 @@ lane_load_fine_24           SEND set, no gate, one trigger per 24 crossings,
 latency_target_fine,        the header latency targets with SEND and GATE
 latency_target_500_fine     set, three seeds each
 ==========================  ==================================================
+
+GATED_HITS is not driven to saturation. Traffic cannot reach 2^32 - 1 in a
+simulation, and ``TGR_COUNTER`` preloads only LOST_HITS to SCRUBBED.
 
 The unit benches add ``walk_gate`` (the gate of every walk against the
 bench's own rule, including the gates of F1), ``enc_long`` (the longest code

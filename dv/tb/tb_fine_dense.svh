@@ -25,6 +25,9 @@
   localparam int ALTERNATE_FIRST_EPOCH = 3;
   localparam int ALTERNATE_RECORDS = 32;
   localparam int ALTERNATE_WAIT = 1200;
+  localparam int ALTERNATE_FIRST_START = 100;
+  localparam int ALTERNATE_LAST_START = 800;
+  localparam int ALTERNATE_LENGTH = 16;
 
   localparam int CLEAR_LATENCY = 20;
   localparam int CLEAR_RECORDS = 40;
@@ -40,8 +43,9 @@
   longint unsigned dense_polls = 0;
   longint unsigned dense_polls_inside = 0;
 
-  // Cycles in which the ports handed over four records
+  // Cycles in which the ports handed over four records, and crossings filled
   longint unsigned dense_full_cycles = 0;
+  longint unsigned dense_crossings = 0;
 
   always @(posedge clk) begin
     if (rst_n && $countones(cg_valid & cg_ready) == GRANTS) dense_full_cycles++;
@@ -67,9 +71,9 @@
   endfunction
 
   // Read GATED_HITS over and over and bound it by the events on either side
-  // Every gated hit of an event is counted counted_before its trailer is offered and
-  // none counted_before its trigger, so a read lies between the gated hits of the
-  // events received counted_before it began and those of every event in flight.
+  // Every gated hit of an event is counted before its trailer is offered and
+  // none before its trigger, so a read lies between the gated hits of the
+  // events received before it began and those of every event in flight.
   task automatic dense_poll_gated();
     /* verilator no_inline_task */
     logic [31:0] value;
@@ -117,7 +121,7 @@
 
   // One narrow gate over dense crossings, with triggers back to back and spaced
   // Every event gets one to three hits inside its gate and, now and then, one
-  // just counted_before and one just after it.
+  // just before and one just after it.
   task automatic dense_round(fine_cfg_t cfg, logic [TAG_W-1:0] first_tag);
     /* verilator no_inline_task */
     longint unsigned mark;
@@ -146,6 +150,7 @@
     end
     last = longint'(trigger_at[$] - DENSE_LATENCY);
     dense_fill(1, last, DENSE_RECORDS);
+    dense_crossings += longint'(last);
 
     // Offer each crossing on its own strobe and trigger on the planned ones
     fine_activate(cfg, mark);
@@ -218,8 +223,11 @@
          ));
     check(fine_gated_expected > 9 * longint'(hits_sent), $sformatf(
           "only %0d of %0d hits gated", fine_gated_expected, fine_gated_expected + hits_sent));
-    check(dense_full_cycles - full_before > 1000, $sformatf(
-          "four records taken in only %0d cycles", dense_full_cycles - full_before));
+    check(dense_full_cycles - full_before >= 2 * dense_crossings, $sformatf(
+          "four records taken in only %0d cycles over %0d dense crossings",
+          dense_full_cycles - full_before,
+          dense_crossings
+          ));
     check(dense_polls_inside > 0, "no read of GATED_HITS fell inside the counting of an event");
     check_counters();
   endtask
@@ -374,13 +382,23 @@
     check_counters();
   endtask
 
-  // Gates that keep one hit, the fine times they cover, and their crossing
+  // Gates of one hit in the first crossing, in the last crossing or at time 1,023
   function automatic fine_cfg_t alternate_gate(int which);
     case (which % 3)
-      0: return fine_cfg(1, 1, 100, 16);
-      1: return fine_cfg(1, 1, 800, 16);
+      0: return fine_cfg(1, 1, ALTERNATE_FIRST_START, ALTERNATE_LENGTH);
+      1: return fine_cfg(1, 1, ALTERNATE_LAST_START, ALTERNATE_LENGTH);
       default: return fine_cfg(1, 1, GATE_START_MAX, 1);
     endcase
+  endfunction
+
+  // Whether a fine time falls in any gate of alternate_gate in some crossing
+  function automatic bit alternate_covered(int fine_time);
+    int last_fine;
+    last_fine = ALTERNATE_LAST_START % 256;
+    if (fine_time == GATE_START_MAX % 256) return 1;
+    if (fine_time >= ALTERNATE_FIRST_START && fine_time < ALTERNATE_FIRST_START + ALTERNATE_LENGTH)
+      return 1;
+    return fine_time >= last_fine && fine_time < last_fine + ALTERNATE_LENGTH;
   endfunction
 
   // Settings of an epoch: a gate that keeps one hit, or GATE clear over the same gate
@@ -397,22 +415,20 @@
   // Draw a fine time that no gate of alternate_gate covers
   function automatic int alternate_fine();
     int value;
-    do value = int'(urange(0, FINE_MAX - 1)); while ((value >= 100 && value < 116) ||
-                                                      (value >= 32 && value < 48));
+    do value = int'(urange(0, FINE_MAX)); while (alternate_covered(value));
     return value;
   endfunction
 
   // Place the one record that the gate of an event keeps
   function automatic void alternate_place(longint first, fine_cfg_t cfg);
-    if (!cfg.gate) return;
-    if (cfg.start == 100) dense_place(first, int'(urange(100, 115)));
-    else if (cfg.start == 800) dense_place(first, int'(urange(800, 815)));
-    else dense_place(first, GATE_START_MAX);
+    int start;
+    start = int'(cfg.start);
+    if (cfg.gate) dense_place(first, int'(urange(start, start + int'(cfg.length) - 1)));
   endfunction
 
   // Epochs of eight crossings with the gate on and off in turn
   // With pairs clear, one trigger follows each BCR, so consecutive events
-  // alternate. With pairs set, triggers also come on the strobe counted_before each
+  // alternate. With pairs set, triggers also come on the strobe before each
   // BCR, so the two events around a BCR share two crossings.
   task automatic alternate_run(bit pairs, logic [TAG_W-1:0] first_tag);
     /* verilator no_inline_task */
@@ -615,7 +631,10 @@
       // Every hit is counted before the trailer is offered
       if (seen.trailer_cycle < read_cycle) begin
         check(counted_before == gated, $sformatf(
-              "GATED_HITS reads %0d after the trailer, the event gated %0d", counted_before, gated));
+              "GATED_HITS reads %0d after the trailer, the event gated %0d",
+              counted_before,
+              gated
+              ));
       end
       if (seen.trailer_cycle < clear_cycle) begin
         after_trailer++;
@@ -626,9 +645,12 @@
       if (counted_after != 0) clear_quiet();
     end
     info($sformatf(
-         "%0d clears inside the counting of an event, %0d after its trailer", clears_inside, after_trailer
+         "%0d clears inside the counting of an event, %0d after its trailer",
+         clears_inside,
+         after_trailer
          ));
-    check(clears_inside >= 3, $sformatf("only %0d clears fell inside the counting of an event", clears_inside));
+    check(clears_inside >= 3, $sformatf(
+          "only %0d clears fell inside the counting of an event", clears_inside));
     check(after_trailer >= 3, $sformatf("only %0d clears came after the trailer", after_trailer));
 
     // A clear leaves later events counted in full
