@@ -1560,6 +1560,16 @@ fine_gate_clear             COUNTER_CLEAR swept in steps of 5 cycles across
                             clear after the trailer leaves 0, and reads,
                             writes to GATED_HITS and refused clears change
                             nothing
+fine_gate_saturate          GATED_HITS preloaded through ``TGR_GATED_HITS``
+                            at 2^32 - 7, 2^32 - 2, 2^32 - 3 and 2^32 - 4 in
+                            turn, with the model's tally set to the same
+                            value, then two events of 160 gated hits over all
+                            eight ports: every read during the events lies
+                            within the clipped model and never below an
+                            earlier read, GATED_HITS reads 2^32 - 1 after
+                            each event, and after COUNTER_CLEAR one more
+                            event is counted from 0 exactly as the model
+                            counts it
 hit_loss_12_fine,           the hit-loss runs with SEND set, three seeds each
 hit_loss_20_fine
 lane_efficiency_gate        lane_efficiency_op with SEND and GATE set, gate of

@@ -667,3 +667,209 @@
     fine_check_flags();
     check_counters();
   endtask
+
+  // Preloads of GATED_HITS below 2^32 - 1, the first a few counts below
+  localparam int SATURATE_ROUNDS = 4;
+  localparam int SATURATE_MARGINS[SATURATE_ROUNDS] = '{6, 1, 2, 3};
+
+  // Stand-in for the GATED_HITS register in a build whose path file lacks it
+  // The netlist build writes a path file of its own without this path, so
+  // the test compiles there and fails on its placeholder check.
+`ifndef TGR_GATED_HITS
+`define TGR_GATED_HITS_PATH_PLACEHOLDER
+`define TGR_GATED_HITS gated_hits_placeholder
+`endif
+  logic [31:0] gated_hits_placeholder = '0;
+
+  // Reads of GATED_HITS near the top of its range
+  bit saturate_polling = 0;
+  bit saturate_poll_stopped = 1;
+  logic [31:0] saturate_floor = '0;
+  longint unsigned saturate_polls = 0;
+  longint unsigned saturate_polls_busy = 0;
+  longint unsigned saturate_polls_top = 0;
+
+  // Steps of the GATED_HITS register from one cycle to the next
+  bit saturate_probing = 0;
+  logic [31:0] saturate_before = '0;
+  logic [31:0] saturate_top_from = '0;
+  longint unsigned saturate_step_most = 0;
+  longint unsigned saturate_multi_cycles = 0;
+
+  always @(negedge clk) begin
+    logic [31:0] now;
+    logic [31:0] step;
+    now  = `TGR_GATED_HITS;
+    step = now - saturate_before;
+    if (saturate_probing && now > saturate_before) begin
+      if (longint'(step) > saturate_step_most) saturate_step_most = longint'(step);
+      if (step > 1) saturate_multi_cycles++;
+      if (now == '1) saturate_top_from = saturate_before;
+    end
+    saturate_before = now;
+  end
+
+  function automatic longint saturate_clip(longint value);
+    return value > COUNTER_MAX ? COUNTER_MAX : value;
+  endfunction
+
+  // Write GATED_HITS between clock edges and check it reads back
+  // The write is non-blocking, because Verilator does not build a blocking
+  // write into a whole register that the design assigns. The model's tally
+  // takes the same value and counts on past 2^32 - 1, so the register must
+  // read the clipped tally.
+  task automatic saturate_preload(logic [31:0] value);
+    /* verilator no_inline_task */
+    logic [31:0] reading;
+    saturate_probing  = 0;
+    saturate_top_from = '0;
+    @(negedge clk);
+`ifdef TGR_GATED_HITS_PATH_PLACEHOLDER
+    check(0, "GATED_HITS path not set, the counter cannot be preloaded");
+`endif
+    `TGR_GATED_HITS <= value;
+    model_h.tally.gated_hits = longint'(value);
+    apb_read(REG_GATED_HITS, reading);
+    check(reading == value, $sformatf(
+          "GATED_HITS reads 0x%08h after the preload, expected 0x%08h", reading, value));
+    saturate_probing = 1;
+  endtask
+
+  // Read GATED_HITS over and over and bound it by the clipped model
+  // A read below the preload or below an earlier read is a counter that
+  // wrapped, even when it lies inside the bounds of the model.
+  task automatic saturate_poll();
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    logic [31:0] last;
+    longint low;
+    longint high;
+    bit busy;
+    saturate_poll_stopped = 0;
+    last = saturate_floor;
+    while (saturate_polling) begin
+      @(negedge clk);
+      busy = model_h.pending.size() > 0;
+      low  = saturate_clip(longint'(model_h.tally.gated_hits));
+      apb_read(REG_GATED_HITS, value);
+      high = saturate_clip(longint'(model_h.tally.gated_hits + model_h.gated_in_flight()));
+      saturate_polls++;
+      if (busy) saturate_polls_busy++;
+      if (value == '1) saturate_polls_top++;
+      check(value >= last, $sformatf(
+            "GATED_HITS reads 0x%08h after 0x%08h, from a preload of 0x%08h",
+            value,
+            last,
+            saturate_floor
+            ));
+      check(longint'(value) >= low && longint'(value) <= high, $sformatf(
+            "GATED_HITS reads 0x%08h, expected 0x%08h (events received) to 0x%08h", value, low, high
+            ));
+      last = value;
+      repeat (urange(0, 3)) @(negedge clk);
+    end
+    saturate_poll_stopped = 1;
+  endtask
+
+  // Compare GATED_HITS twice with the clipped model once the counts have landed
+  task automatic saturate_expect_top(string what);
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    longint expected;
+    repeat (COUNTER_LAG + 4) @(negedge clk);
+    check(model_h.tally.gated_hits > COUNTER_MAX, $sformatf(
+          "%s: the model counts 0x%0h, which does not pass 2^32 - 1", what, model_h.tally.gated_hits
+          ));
+    expected = saturate_clip(longint'(model_h.tally.gated_hits));
+    for (int i = 0; i < 2; i++) begin
+      apb_read(REG_GATED_HITS, value);
+      check(longint'(value) == expected, $sformatf(
+            "%s: GATED_HITS reads 0x%08h, expected 0x%08h (model 0x%0h)",
+            what,
+            value,
+            expected,
+            model_h.tally.gated_hits
+            ));
+    end
+    info($sformatf("%s: GATED_HITS 0x%08h, model 0x%0h", what, value, model_h.tally.gated_hits));
+  endtask
+
+  // Preload below the top, two events of gated hits, then a clear and one more event
+  task automatic saturate_round(int round, fine_cfg_t cfg, longint unsigned mark);
+    /* verilator no_inline_task */
+    logic [31:0] preload;
+    string what;
+    preload = 32'(COUNTER_MAX - longint'(SATURATE_MARGINS[round]));
+    what = $sformatf("preload 0x%08h", preload);
+
+    // Preload at a quiet time so that no count races the write
+    wait_events(400);
+    repeat (COUNTER_LAG + 4) @(negedge clk);
+    info($sformatf("%s, %0d below 2^32 - 1", what, SATURATE_MARGINS[round]));
+    saturate_preload(preload);
+    saturate_floor   = preload;
+    saturate_polling = 1;
+    fork
+      saturate_poll();
+    join_none
+
+    // Cross the top, then count on at it
+    clear_event(cfg, mark, TAG_W'(3 * round));
+    fine_compare_script($sformatf("%s, event across the top", what));
+    info($sformatf("%s: %0d hits gated by the event across the top", what, fine_script[0].gated));
+    saturate_expect_top($sformatf("%s, after the event across the top", what));
+    info($sformatf(
+         "%s: GATED_HITS reached 0x%08h from 0x%08h in one cycle",
+         what,
+         32'hFFFF_FFFF,
+         saturate_top_from
+         ));
+    clear_event(cfg, mark, TAG_W'(3 * round + 1));
+    fine_compare_script($sformatf("%s, event at the top", what));
+    saturate_expect_top($sformatf("%s, after an event at the top", what));
+    saturate_polling = 0;
+    wait (saturate_poll_stopped);
+
+    // Clear at a quiet time and count one event from 0
+    apb_write(REG_COUNTER_CLEAR, 1);
+    read_expect(REG_GATED_HITS, 0, 0);
+    clear_event(cfg, mark, TAG_W'(3 * round + 2));
+    fine_compare_script($sformatf("%s, event after the clear", what));
+    dense_check_exact($sformatf("%s, event after the clear", what));
+    check(longint'(model_h.tally.gated_hits) == longint'(fine_script[0].gated), $sformatf(
+          "%s: the model counts %0d gated hits after the clear, the script %0d",
+          what,
+          model_h.tally.gated_hits,
+          fine_script[0].gated
+          ));
+  endtask
+
+  // GATED_HITS driven past 2^32 - 1 by dense gated events, then cleared
+  task automatic test_fine_gate_saturate();
+    /* verilator no_inline_task */
+    longint unsigned mark;
+    fine_cfg_t cfg;
+    cfg = fine_cfg(1, 1, GATE_START_MAX, 1);
+    fine_start(CLEAR_LATENCY, WIN_MAX);
+    fine_activate(cfg, mark);
+    for (int round = 0; round < SATURATE_ROUNDS; round++) saturate_round(round, cfg, mark);
+    saturate_probing = 0;
+
+    // Check that the reads fell where they are meant to
+    info($sformatf(
+         "%0d reads of GATED_HITS, %0d with events in flight, %0d at 2^32 - 1",
+         saturate_polls,
+         saturate_polls_busy,
+         saturate_polls_top
+         ));
+    info($sformatf(
+         "GATED_HITS rose by at most %0d in one cycle below the top, by more than one in %0d cycles",
+         saturate_step_most,
+         saturate_multi_cycles
+         ));
+    check(saturate_polls_busy > 0, "no read of GATED_HITS fell while an event was in flight");
+    check(saturate_polls_top > 0, "no read during the events found GATED_HITS at 2^32 - 1");
+    drain_events();
+    fine_check_flags();
+    check_counters();
+  endtask

@@ -13,6 +13,9 @@
 // Counter of one index in address order, from LOST_HITS to SCRUBBED
 `define TGR_COUNTER(index) tb_top.u_dut.u_csr.counter_r[index]
 
+// GATED_HITS counter, which is kept apart from the indexed counters
+`define TGR_GATED_HITS tb_top.u_dut.u_csr.gated_hits_r
+
 // Free count that the alloc reports to the ingress for one group
 `define TGR_FREE_COUNT(group) tb_top.u_dut.free_count[group]
 

@@ -2836,6 +2836,7 @@ module tb_top;
       "fine_gate_credit": hits_mean = 0;
       "fine_gate_alternate": hits_mean = 0;
       "fine_gate_clear": hits_mean = 0;
+      "fine_gate_saturate": hits_mean = 0;
       default: ;
     endcase
   endfunction
@@ -2924,6 +2925,7 @@ module tb_top;
       "fine_gate_credit": test_fine_gate_credit();
       "fine_gate_alternate": test_fine_gate_alternate();
       "fine_gate_clear": test_fine_gate_clear();
+      "fine_gate_saturate": test_fine_gate_saturate();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
