@@ -1426,16 +1426,18 @@ clear. The BCR repair count is taken when SCRUBBED reads 2 after an upset
 injected in the cycle of a BCR strobe.
 
 The single_error, link_error, link_error_data, group_empty, flist_error,
-flist_phantom, scrub, counter_saturate and mixed tests write into the design
-through the hierarchical paths of ``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD``,
-``TGR_LATENCY_COPY0`` and, in counter_saturate, ``TGR_COUNTER``).
+flist_phantom, scrub, counter_saturate, fine_gate_saturate and mixed tests
+write into the design through the hierarchical paths of
+``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD``, ``TGR_LATENCY_COPY0``, in
+counter_saturate ``TGR_COUNTER`` and in fine_gate_saturate
+``TGR_GATED_HITS``).
 link_error_data and group_empty also read link words through
 ``TGR_LINK_WORD`` to confirm, before the fault, that the word points at the
 next entry, and counter_saturate reads every preloaded counter back over
 APB. The steering assertion and the free-count count of
 group_empty read ``TGR_FREE_COUNT``, ``TGR_STEER_PUSH``, ``TGR_STREAM_RECORDS`` and
 ``TGR_STREAM_ITEMS``. The netlist build has none of these paths. It leaves
-out the steering assertion and the free-count count, and it points the three
+out the steering assertion and the free-count count, and it points the four
 write paths at placeholders, so the tests that write into the design fail
 there on their placeholder check. The upset of scrub is a value written into
 the copy for one cycle, not a ``force``, so that exactly one repair is
@@ -1580,8 +1582,8 @@ latency_target_fine,        the header latency targets with SEND and GATE
 latency_target_500_fine     set, three seeds each
 ==========================  ==================================================
 
-GATED_HITS is not driven to saturation. Traffic cannot reach 2^32 - 1 in a
-simulation, and ``TGR_COUNTER`` preloads only LOST_HITS to SCRUBBED.
+Traffic cannot reach 2^32 - 1 in a simulation, so fine_gate_saturate
+writes its preload into GATED_HITS through ``TGR_GATED_HITS``.
 
 The unit benches add ``walk_gate`` (the gate of every walk against the
 bench's own rule, including the gates of F1), ``enc_long`` (the longest code

@@ -53,6 +53,8 @@ cat > "$work/include/tb_paths.svh" <<'PATHS'
 `define TGR_COUNTER_PATH_PLACEHOLDER
 `define TGR_COUNTER(index) tb_top.counter_placeholder[index]
 `define TGR_STEER_PATH_PLACEHOLDER
+`define TGR_GATED_HITS_PATH_PLACEHOLDER
+`define TGR_GATED_HITS tb_top.gated_hits_placeholder
 `endif
 PATHS
 

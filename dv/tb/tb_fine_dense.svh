@@ -672,13 +672,7 @@
   localparam int SATURATE_ROUNDS = 4;
   localparam int SATURATE_MARGINS[SATURATE_ROUNDS] = '{6, 1, 2, 3};
 
-  // Stand-in for the GATED_HITS register in a build whose path file lacks it
-  // The netlist build writes a path file of its own without this path, so
-  // the test compiles there and fails on its placeholder check.
-`ifndef TGR_GATED_HITS
-`define TGR_GATED_HITS_PATH_PLACEHOLDER
-`define TGR_GATED_HITS gated_hits_placeholder
-`endif
+  // Stand-in for the GATED_HITS register in the netlist build
   logic [31:0] gated_hits_placeholder = '0;
 
   // Reads of GATED_HITS near the top of its range
