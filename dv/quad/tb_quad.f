@@ -14,4 +14,6 @@ dv/quad/tb_quad_monitor.sv
 dv/quad/tb_quad_lane.sv
 dv/quad/tb_quad_raw_rx.sv
 dv/quad/tb_quad_probe.sv
+dv/tb/tb_lane_dump.sv
+dv/tb/tb_cg_dump.sv
 dv/quad/tb_quad.sv

@@ -141,6 +141,46 @@ module tb_quad;
     );
   end
 
+  // Port dumps, written only with +port_dump
+  for (genvar k = 0; k < INSTANCES; k++) begin : g_dump
+    tb_cg_dump #(
+        .NAME ("cg"),
+        .INDEX(k)
+    ) u_cg_dump (
+        .i_clk      (clk),
+        .i_cg_valid (cg_valid[k]),
+        .i_cg_ready (cg_ready[k]),
+        .i_cg_record(cg_record[k]),
+        .i_fc_strobe(fc_strobe),
+        .i_fc_cmd   (fc_cmd),
+        .i_fc_tag   (fc_tag)
+    );
+
+    tb_lane_dump #(
+        .NAME ("instance"),
+        .INDEX(k)
+    ) u_instance_dump (
+        .i_clk       (clk),
+        .i_lane_valid(probe_valid[k]),
+        .i_lane_block(probe_block[k]),
+        .i_lane_ready(probe_ready[k]),
+        .i_lane_raw  (probe_raw[k])
+    );
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_dump
+    tb_lane_dump #(
+        .NAME ("lane"),
+        .INDEX(l)
+    ) u_lane_dump (
+        .i_clk       (clk),
+        .i_lane_valid(lane_valid[l]),
+        .i_lane_block(lane_block[l]),
+        .i_lane_ready(lane_ready[l]),
+        .i_lane_raw  (1'b0)
+    );
+  end
+
 `include "tb_quad_rx.svh"
 `include "tb_quad_reference.svh"
 `include "tb_quad_checks.svh"

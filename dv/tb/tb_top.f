@@ -9,4 +9,6 @@ dv/tb/tb_apb_bfm.sv
 dv/tb/tb_lane_rx.sv
 dv/tb/tb_monitor.sv
 dv/tb/tb_checks.sv
+dv/tb/tb_lane_dump.sv
+dv/tb/tb_cg_dump.sv
 dv/tb/tb_top.sv

@@ -156,6 +156,25 @@ module tb_top;
       .i_lane_ready(lane_ready)
   );
 
+  // Port dumps, written only with +port_dump
+  tb_lane_dump u_lane_dump (
+      .i_clk       (clk),
+      .i_lane_valid(lane_valid),
+      .i_lane_block(lane_block),
+      .i_lane_ready(lane_ready),
+      .i_lane_raw  (lane_raw)
+  );
+
+  tb_cg_dump u_cg_dump (
+      .i_clk      (clk),
+      .i_cg_valid (cg_valid),
+      .i_cg_ready (cg_ready),
+      .i_cg_record(cg_record),
+      .i_fc_strobe(fc_strobe),
+      .i_fc_cmd   (fc_cmd),
+      .i_fc_tag   (fc_tag)
+  );
+
   // Count cycles between falling edges so every sampling process sees one value
   always @(negedge clk) cycle++;
 
