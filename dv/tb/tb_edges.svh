@@ -139,7 +139,7 @@
             "%s: crossing of age %0d not tracked", what, open_age + i));
       rec[i].addr = ADDR_W'(i * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
       rec[i].hitmap = PIXELS'(urange(1, 255));
-      rec[i].tot = $urandom;
+      rec[i].tot = draw_word();
       rec[i].stamp = BCID_W'(value);
 
       // Resolve without counting a cover point
@@ -216,7 +216,7 @@
       rec[i].addr = ADDR_W'((first_port + i) * REGIONS_PER_PORT +
                             int'(urange(0, REGIONS_PER_PORT - 1)));
       rec[i].hitmap = PIXELS'(urange(1, 255));
-      rec[i].tot = $urandom;
+      rec[i].tot = draw_word();
       rec[i].stamp = u_fast_cmd.chip_bcid;
       u_matrix.directed[first_port+i].push_back(rec[i]);
       taken[i] = -1;

@@ -237,7 +237,7 @@
     item.rec.addr = ADDR_W'(port * REGIONS_PER_PORT +
                             (fine_next_address / NUM_PORTS) % REGIONS_PER_PORT);
     item.rec.hitmap = hitmap != 0 ? hitmap : PIXELS'(urange(1, 255));
-    item.rec.tot = $urandom;
+    item.rec.tot = draw_word();
     item.rec.fine = FINE_W'(fine_time);
     item.rec.stamp = BCID_W'(k % BCID_SPAN);
     item.crossing = mark + longint'(k);

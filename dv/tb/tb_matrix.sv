@@ -77,7 +77,7 @@ module tb_matrix
     rec.fine = draw_fine();
     rec.addr = ADDR_W'(urange(0, REGIONS - 1));
     rec.hitmap = PIXELS'(urange(1, 255));
-    rec.tot = $urandom;
+    rec.tot = draw_word();
     rec.stamp = stamp;
     return rec;
   endfunction
@@ -169,7 +169,7 @@ module tb_matrix
         o_record[p] <= queue[p][0].rec;
       end else begin
         o_valid[p]  <= 1'b0;
-        o_record[p] <= rec_t'({$urandom, $urandom});
+        o_record[p] <= rec_t'({draw_word(), draw_word()});
       end
     end
   end

@@ -78,7 +78,7 @@
     rst_n = 0;
     rec.addr = ADDR_W'(urange(0, REGIONS - 1));
     rec.hitmap = PIXELS'(urange(1, 255));
-    rec.tot = $urandom;
+    rec.tot = draw_word();
     rec.stamp = BCID_W'($urandom);
     u_matrix.directed[int'(rec.addr)/REGIONS_PER_PORT].push_back(rec);
     repeat (CROSSING_CYCLES * crossings_low - 2) @(negedge clk);

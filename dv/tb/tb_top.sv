@@ -447,7 +447,7 @@ module tb_top;
     if (feed) begin
       rec.addr = ADDR_W'(urange(0, REGIONS - 1));
       rec.hitmap = PIXELS'(urange(1, 255));
-      rec.tot = $urandom;
+      rec.tot = draw_word();
       rec.stamp = BCID_W'($urandom);
       u_matrix.directed[int'(rec.addr)/REGIONS_PER_PORT].push_back(rec);
       repeat (CROSSING_CYCLES * crossings_low - 2) @(negedge clk);
@@ -2634,7 +2634,7 @@ module tb_top;
     rec_t rec;
     rec.addr = ADDR_W'(port * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
     rec.hitmap = PIXELS'(urange(1, 255));
-    rec.tot = $urandom;
+    rec.tot = draw_word();
     rec.stamp = stamp;
     return rec;
   endfunction
