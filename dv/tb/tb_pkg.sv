@@ -5,8 +5,8 @@ package tb_pkg;
   import tgr_pkg::*;
 
   // Draw one 32-bit word
-  // Verilator evaluates $urandom once per 32-bit word of a target wider than
-  // 64 bits, so a draw assigned straight into a 70-bit record takes two words
+  // A $urandom assigned straight into a target wider than 64 bits is
+  // evaluated once per 32-bit word by the simulator, so it takes two words
   // from the stream. Going through this function keeps one word per draw.
   function automatic logic [31:0] draw_word();
     return $urandom;
