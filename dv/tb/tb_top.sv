@@ -156,6 +156,25 @@ module tb_top;
       .i_lane_ready(lane_ready)
   );
 
+  // Port dumps, written only with +port_dump
+  tb_lane_dump u_lane_dump (
+      .i_clk       (clk),
+      .i_lane_valid(lane_valid),
+      .i_lane_block(lane_block),
+      .i_lane_ready(lane_ready),
+      .i_lane_raw  (lane_raw)
+  );
+
+  tb_cg_dump u_cg_dump (
+      .i_clk      (clk),
+      .i_cg_valid (cg_valid),
+      .i_cg_ready (cg_ready),
+      .i_cg_record(cg_record),
+      .i_fc_strobe(fc_strobe),
+      .i_fc_cmd   (fc_cmd),
+      .i_fc_tag   (fc_tag)
+  );
+
   // Count cycles between falling edges so every sampling process sees one value
   always @(negedge clk) cycle++;
 
@@ -428,7 +447,7 @@ module tb_top;
     if (feed) begin
       rec.addr = ADDR_W'(urange(0, REGIONS - 1));
       rec.hitmap = PIXELS'(urange(1, 255));
-      rec.tot = $urandom;
+      rec.tot = draw_word();
       rec.stamp = BCID_W'($urandom);
       u_matrix.directed[int'(rec.addr)/REGIONS_PER_PORT].push_back(rec);
       repeat (CROSSING_CYCLES * crossings_low - 2) @(negedge clk);
@@ -2615,7 +2634,7 @@ module tb_top;
     rec_t rec;
     rec.addr = ADDR_W'(port * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
     rec.hitmap = PIXELS'(urange(1, 255));
-    rec.tot = $urandom;
+    rec.tot = draw_word();
     rec.stamp = stamp;
     return rec;
   endfunction
