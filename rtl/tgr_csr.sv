@@ -398,8 +398,10 @@ module tgr_csr
   always_ff @(posedge i_clk) begin
     if (!i_presetn || clear) begin
       gated_hits_r <= '0;
-    end else if (inc_r.gated && gated_hits_r != '1) begin
-      gated_hits_r <= gated_hits_r + 1'b1;
+    end else begin
+      logic [COUNTER_W:0] sum;
+      sum = {1'b0, gated_hits_r} + (COUNTER_W + 1)'(inc_r.gated);
+      gated_hits_r <= sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
     end
   end
 
@@ -522,6 +524,12 @@ module tgr_csr
   a_gated_clear :
   assert property (@(posedge i_clk) disable iff (!i_presetn) clear |=> gated_hits_r == '0)
   else $error("tgr_csr: GATED_HITS not cleared");
+
+  a_gated_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_presetn) !clear |=> gated_hits_r >= $past(
+      gated_hits_r
+  ))
+  else $error("tgr_csr: GATED_HITS wrapped");
 
   a_one_good_write :
   assert property (@(posedge i_clk) disable iff (!i_presetn) write_ok |-> !o_pslverr)

@@ -31,13 +31,12 @@ module tgr_evb
     output evb_item_t o_item,
     input  logic      i_item_ready,
     output logic      o_event_sent,
-    output logic      o_truncated,
-    output logic      o_gated
+    output logic      o_truncated
 );
 
   localparam int SLOT_COUNT_W = $clog2(HIT_BUF + 1);
   localparam int STARTS_W = WALK_W + 1;
-  localparam int BUF_W = 1 + OFFSET_W + HIT_W;
+  localparam int BUF_W = OFFSET_W + HIT_W;
 
   typedef enum logic [1:0] {
     ST_HEADER = 2'd0,
@@ -47,7 +46,6 @@ module tgr_evb
   } state_e;
 
   typedef struct packed {
-    logic gated;
     logic [OFFSET_W-1:0] offset;
     hit_t hit;
   } slot_hit_t;
@@ -70,8 +68,6 @@ module tgr_evb
   logic [NUM_WALKS-1:0] ended_r;
   logic [NUM_WALKS-1:0] end_truncated_r;
   logic [NUM_WALKS-1:0] end_corrected_r;
-  logic drop_gated;
-  logic gated_r;
   logic [WALK_W-1:0] next_slot;
   logic kept_ready_r;
 
@@ -97,7 +93,6 @@ module tgr_evb
   logic [WALK_W-1:0] release_slot_r;
 
   // Store hits per slot
-  assign hit_data.gated = i_hit.gated;
   assign hit_data.offset = i_hit.offset;
   assign hit_data.hit = i_hit.hit;
 
@@ -153,18 +148,13 @@ module tgr_evb
     out_data = '0;
     o_ev_ready = 1'b0;
     buf_pop = '0;
-    drop_gated = 1'b0;
     unique case (state_r)
       ST_HEADER: begin
         // Hold a gated event's header until a hit to send or the walk's end
         // is there, so the lane finds its first data word ready.
         o_ev_ready = i_rst_n && out_ready
             && (i_ev.skipped || (started && (!i_ev.gate || kept_ready_r)));
-        if (started && buf_valid[next_slot] && buf_head[next_slot].gated) begin
-          drop_gated = 1'b1;
-          buf_pop[next_slot] = 1'b1;
-        end
-        out_data.item.kind   = ITEM_HEADER;
+        out_data.item.kind = ITEM_HEADER;
         out_data.item.header = i_ev;
         if (i_ev_valid && o_ev_ready) begin
           out_push  = 1'b1;
@@ -176,11 +166,7 @@ module tgr_evb
         out_data.item.offset = buf_head[slot_r].offset;
         out_data.item.hit = buf_head[slot_r].hit;
         if (buf_valid[slot_r]) begin
-          // Drop a gated head whether the encoder is ready or not
-          if (buf_head[slot_r].gated) begin
-            drop_gated = 1'b1;
-            buf_pop[slot_r] = 1'b1;
-          end else if (out_ready) begin
+          if (out_ready) begin
             out_push = 1'b1;
             buf_pop[slot_r] = 1'b1;
           end
@@ -238,31 +224,19 @@ module tgr_evb
     end
   end
 
-  // Note a hit to send or an ended walk in the next slot
+  // Note a hit or an ended walk in the next slot
   // The flag is one cycle old, which is safe because neither condition is
   // undone outside the hit state of that slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       kept_ready_r <= 1'b0;
     end else begin
-      kept_ready_r <= (buf_valid[next_slot] && !buf_head[next_slot].gated)
-          || (ended_r[next_slot] && !buf_valid[next_slot]);
+      kept_ready_r <= buf_valid[next_slot] || ended_r[next_slot];
     end
   end
 
-  // Return a credit for every hit that leaves a slot buffer, sent or gated
+  // Return a credit for every hit that leaves a slot buffer
   assign o_credit = buf_pop;
-
-  // Register the gated pulse for the counters
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gated_r <= 1'b0;
-    end else begin
-      gated_r <= drop_gated;
-    end
-  end
-
-  assign o_gated = gated_r;
 
   // Decouple the encoder handshake
   tgr_skid #(
@@ -328,58 +302,40 @@ module tgr_evb
                    out_take && (o_item.kind == ITEM_TRAILER) |-> o_item.trailer.hits == sent_hits_r)
   else $error("tgr_evb: trailer hit count differs from the hits sent");
 
-  // Count the hits of each walk that pass the gate
-  logic [HITS_W-1:0] kept_hits_r[NUM_WALKS];
+  // Count the hits pushed for each walk
+  logic [HITS_W-1:0] pushed_hits_r[NUM_WALKS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < NUM_WALKS; s++) begin
-        kept_hits_r[s] <= '0;
+        pushed_hits_r[s] <= '0;
       end
     end else begin
       for (int s = 0; s < NUM_WALKS; s++) begin
         if ((state_r == ST_TRAILER) && out_push && (slot_r == WALK_W'(s))) begin
-          kept_hits_r[s] <= '0;
-        end else if (buf_push[s] && !i_hit.gated) begin
-          kept_hits_r[s] <= kept_hits_r[s] + 1'b1;
+          pushed_hits_r[s] <= '0;
+        end else if (buf_push[s]) begin
+          pushed_hits_r[s] <= pushed_hits_r[s] + 1'b1;
         end
       end
     end
   end
 
-  a_trailer_kept :
+  a_trailer_pushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == ST_TRAILER) && out_push |-> out_data.item.trailer.hits == kept_hits_r[slot_r])
-  else $error("tgr_evb: trailer hit count differs from the hits inside the gate");
-
-  a_gated_not_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == ST_HITS) && out_push |-> !buf_head[slot_r].gated)
-  else $error("tgr_evb: gated hit sent");
-
-  a_gated_drop_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   drop_gated |-> ((state_r == ST_HITS) && buf_valid[slot_r] && !out_push)
-                   || ((state_r == ST_HEADER) && started && buf_valid[next_slot]))
-  else $error("tgr_evb: gated hit dropped outside its event");
+                   (state_r == ST_TRAILER) && out_push |-> out_data.item.trailer.hits == pushed_hits_r[slot_r])
+  else $error("tgr_evb: trailer hit count differs from the hits pushed for the walk");
 
   a_gated_header_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (state_r == ST_HEADER) && i_ev_valid && o_ev_ready && !i_ev.skipped && i_ev.gate
-                   |-> (buf_valid[next_slot] && !buf_head[next_slot].gated)
-                   || (ended_r[next_slot] && !buf_valid[next_slot]))
+                   |-> buf_valid[next_slot] || ended_r[next_slot])
   else $error("tgr_evb: gated header sent with nothing to follow it");
 
-  a_gated_no_wait :
+  a_hits_wait_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == ST_HITS) && buf_valid[slot_r] && buf_head[slot_r].gated |-> drop_gated)
-  else $error("tgr_evb: gated hit held at the head of its buffer");
-
-  a_gated_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gated |-> $past(
-      state_r
-  ) inside {ST_HEADER, ST_HITS})
-  else $error("tgr_evb: gated pulse outside the header and hit states");
+                   buf_pop != '0 |-> (state_r == ST_HITS) && out_push && (buf_pop == (NUM_WALKS'(1) << slot_r)))
+  else $error("tgr_evb: hit left its slot buffer without being sent");
 
   a_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (buf_push & buf_full) == '0)

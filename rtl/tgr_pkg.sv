@@ -124,6 +124,9 @@ package tgr_pkg;
   localparam int GATE_LENGTH_MAX = 1024;
   localparam int GATE_LENGTH_RESET = 1024;
 
+  // Gated hits dropped in one cycle, one per group
+  localparam int GATED_COUNT_W = $clog2(NUM_GROUPS + 1);
+
   // Programmed or active fine-time settings
   typedef struct packed {
     logic send;
@@ -217,11 +220,9 @@ package tgr_pkg;
     logic gate;
   } event_desc_t;
 
-  // Walk to event builder
-  // A gated hit still passes the slot buffer and returns its credit there
+  // Walk to event builder, hits inside the gate only
   typedef struct packed {
     logic [WALK_W-1:0] slot;
-    logic gated;
     logic [OFFSET_W-1:0] offset;
     hit_t hit;
   } walk_hit_t;
@@ -285,7 +286,7 @@ package tgr_pkg;
     logic [COUNT_W+1:0] leaked;
     logic truncated;
     logic scrub;
-    logic gated;
+    logic [GATED_COUNT_W-1:0] gated;
   } counter_inc_t;
 
   /* verilator lint_on UNUSEDPARAM */

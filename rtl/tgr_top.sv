@@ -30,153 +30,153 @@ module tgr_top
 );
 
   // Crossing state
-  logic                                       sync;
-  logic         [     SEQ_W-1:0]              seq;
-  logic         [    BCID_W-1:0]              bcid;
-  logic         [     SEQ_W-1:0]              open_span;
-  epoch_t                                     epoch               [    EPOCHS];
+  logic                                          sync;
+  logic         [        SEQ_W-1:0]              seq;
+  logic         [       BCID_W-1:0]              bcid;
+  logic         [        SEQ_W-1:0]              open_span;
+  epoch_t                                        epoch               [    EPOCHS];
 
   // Close channel
-  logic                                       close_valid;
-  logic         [     SEQ_W-1:0]              close_seq;
-  logic         [    REFS_W-1:0]              close_refs;
-  logic         [    HELD_W-1:0]              close_row;
-  logic                                       ingress_close_ready;
-  logic                                       expire_close_ready;
-  logic                                       close_ready;
-  logic                                       close_take;
+  logic                                          close_valid;
+  logic         [        SEQ_W-1:0]              close_seq;
+  logic         [       REFS_W-1:0]              close_refs;
+  logic         [       HELD_W-1:0]              close_row;
+  logic                                          ingress_close_ready;
+  logic                                          expire_close_ready;
+  logic                                          close_ready;
+  logic                                          close_take;
 
   // Group streams
-  logic         [NUM_GROUPS-1:0]              stream_valid;
-  stream_item_t                               stream_item         [NUM_GROUPS];
-  logic         [NUM_GROUPS-1:0]              stream_ready;
-  logic         [   COUNT_W-1:0]              free_count          [NUM_GROUPS];
-  logic         [           3:0]              late_count;
-  logic         [           2:0]              nofree_count;
+  logic         [   NUM_GROUPS-1:0]              stream_valid;
+  stream_item_t                                  stream_item         [NUM_GROUPS];
+  logic         [   NUM_GROUPS-1:0]              stream_ready;
+  logic         [      COUNT_W-1:0]              free_count          [NUM_GROUPS];
+  logic         [              3:0]              late_count;
+  logic         [              2:0]              nofree_count;
 
   // Bucket operations
-  logic         [NUM_GROUPS-1:0]              op_valid;
-  bucket_op_t   [NUM_GROUPS-1:0]              op;
+  logic         [   NUM_GROUPS-1:0]              op_valid;
+  bucket_op_t   [   NUM_GROUPS-1:0]              op;
 
   // Link reads and writes
-  logic         [NUM_GROUPS-1:0]              pf_valid;
-  logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] pf_entry;
-  logic         [NUM_GROUPS-1:0]              pf_follow;
-  logic         [NUM_GROUPS-1:0]              pf_grant;
-  logic         [NUM_GROUPS-1:0]              wk_valid;
-  logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] wk_entry;
-  logic         [NUM_GROUPS-1:0]              wk_grant;
-  logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] lnk_next;
-  logic         [NUM_GROUPS-1:0]              lnk_single;
-  logic         [NUM_GROUPS-1:0]              lnk_double;
-  logic         [NUM_GROUPS-1:0]              pf_expect;
-  logic         [NUM_GROUPS-1:0]              sw_valid;
-  logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] sw_entry;
-  logic         [NUM_GROUPS-1:0][ENTRY_W-1:0] sw_next;
-  logic         [NUM_GROUPS-1:0]              sw_ready;
-  logic         [NUM_GROUPS-1:0]              corrected;
-  logic         [NUM_GROUPS-1:0]              uncorrectable;
+  logic         [   NUM_GROUPS-1:0]              pf_valid;
+  logic         [   NUM_GROUPS-1:0][ENTRY_W-1:0] pf_entry;
+  logic         [   NUM_GROUPS-1:0]              pf_follow;
+  logic         [   NUM_GROUPS-1:0]              pf_grant;
+  logic         [   NUM_GROUPS-1:0]              wk_valid;
+  logic         [   NUM_GROUPS-1:0][ENTRY_W-1:0] wk_entry;
+  logic         [   NUM_GROUPS-1:0]              wk_grant;
+  logic         [   NUM_GROUPS-1:0][ENTRY_W-1:0] lnk_next;
+  logic         [   NUM_GROUPS-1:0]              lnk_single;
+  logic         [   NUM_GROUPS-1:0]              lnk_double;
+  logic         [   NUM_GROUPS-1:0]              pf_expect;
+  logic         [   NUM_GROUPS-1:0]              sw_valid;
+  logic         [   NUM_GROUPS-1:0][ENTRY_W-1:0] sw_entry;
+  logic         [   NUM_GROUPS-1:0][ENTRY_W-1:0] sw_next;
+  logic         [   NUM_GROUPS-1:0]              sw_ready;
+  logic         [   NUM_GROUPS-1:0]              corrected;
+  logic         [   NUM_GROUPS-1:0]              uncorrectable;
 
   // Decide results and splices
-  logic         [NUM_GROUPS-1:0]              dec_valid;
-  decide_t      [NUM_GROUPS-1:0]              dec;
-  logic         [NUM_GROUPS-1:0]              spl_valid;
-  list_t        [NUM_GROUPS-1:0]              spl_list;
-  logic         [NUM_GROUPS-1:0]              spl_ready;
+  logic         [   NUM_GROUPS-1:0]              dec_valid;
+  decide_t      [   NUM_GROUPS-1:0]              dec;
+  logic         [   NUM_GROUPS-1:0]              spl_valid;
+  list_t        [   NUM_GROUPS-1:0]              spl_list;
+  logic         [   NUM_GROUPS-1:0]              spl_ready;
 
   // Walk data reads
-  logic         [NUM_GROUPS-1:0]              rd_valid;
-  logic         [   ENTRY_W-1:0]              rd_entry            [NUM_GROUPS];
-  logic         [NUM_GROUPS-1:0]              rd_grant;
-  hit_t                                       rd_data             [NUM_GROUPS];
+  logic         [   NUM_GROUPS-1:0]              rd_valid;
+  logic         [      ENTRY_W-1:0]              rd_entry            [NUM_GROUPS];
+  logic         [   NUM_GROUPS-1:0]              rd_grant;
+  hit_t                                          rd_data             [NUM_GROUPS];
 
   // Alloc status
-  logic         [NUM_GROUPS-1:0]              drop;
-  logic         [   COUNT_W-1:0]              alloc_leak          [NUM_GROUPS];
-  logic                                       flist_error;
+  logic         [   NUM_GROUPS-1:0]              drop;
+  logic         [      COUNT_W-1:0]              alloc_leak          [NUM_GROUPS];
+  logic                                          flist_error;
 
   // Expire to trigger and walk
-  logic                                       done_valid;
-  logic         [     SEQ_W-1:0]              done_seq;
-  logic                                       row_free_valid;
-  logic         [    HELD_W-1:0]              row_free;
-  logic                                       hr_valid;
-  logic         [    HELD_W-1:0]              hr_row;
-  logic                                       hr_grant;
-  held_t        [NUM_GROUPS-1:0]              hr_data;
-  logic                                       wmsg_valid;
-  walk_msg_t                                  wmsg;
-  logic                                       wmsg_ready;
-  logic         [   COUNT_W+1:0]              expire_leak;
+  logic                                          done_valid;
+  logic         [        SEQ_W-1:0]              done_seq;
+  logic                                          row_free_valid;
+  logic         [       HELD_W-1:0]              row_free;
+  logic                                          hr_valid;
+  logic         [       HELD_W-1:0]              hr_row;
+  logic                                          hr_grant;
+  held_t        [   NUM_GROUPS-1:0]              hr_data;
+  logic                                          wmsg_valid;
+  walk_msg_t                                     wmsg;
+  logic                                          wmsg_ready;
+  logic         [      COUNT_W+1:0]              expire_leak;
 
   // Trigger to walk and event builder
-  logic                                       wd_valid;
-  walk_desc_t                                 wd;
-  logic                                       wd_ready;
-  logic                                       ev_valid;
-  event_desc_t                                ev;
-  logic                                       ev_ready;
-  logic                                       served_done;
-  logic                                       trig_lost;
-  logic                                       skipped;
-  logic                                       scrub;
+  logic                                          wd_valid;
+  walk_desc_t                                    wd;
+  logic                                          wd_ready;
+  logic                                          ev_valid;
+  event_desc_t                                   ev;
+  logic                                          ev_ready;
+  logic                                          served_done;
+  logic                                          trig_lost;
+  logic                                          skipped;
+  logic                                          scrub;
 
   // Walk to event builder
-  logic                                       start_valid;
-  logic                                       hit_valid;
-  walk_hit_t                                  hit;
-  logic                                       end_valid;
-  logic         [    WALK_W-1:0]              end_slot;
-  logic                                       end_truncated;
-  logic                                       end_corrected;
-  logic         [ NUM_WALKS-1:0]              credit;
-  logic                                       release_valid;
-  logic         [    WALK_W-1:0]              release_slot;
+  logic                                          start_valid;
+  logic                                          hit_valid;
+  walk_hit_t                                     hit;
+  logic                                          end_valid;
+  logic         [       WALK_W-1:0]              end_slot;
+  logic                                          end_truncated;
+  logic                                          end_corrected;
+  logic         [GATED_COUNT_W-1:0]              gated_count;
+  logic         [    NUM_WALKS-1:0]              credit;
+  logic                                          release_valid;
+  logic         [       WALK_W-1:0]              release_slot;
 
   // Output path
-  logic                                       item_valid;
-  evb_item_t                                  item;
-  logic                                       item_ready;
-  logic                                       event_sent;
-  logic                                       truncated;
-  logic                                       gated;
-  logic                                       word_valid;
-  lane_word_t                                 word;
-  logic                                       word_ready;
-  logic                                       prbs_active;
-  logic                                       block_tick;
+  logic                                          item_valid;
+  evb_item_t                                     item;
+  logic                                          item_ready;
+  logic                                          event_sent;
+  logic                                          truncated;
+  logic                                          word_valid;
+  lane_word_t                                    word;
+  logic                                          word_ready;
+  logic                                          prbs_active;
+  logic                                          block_tick;
 
   // Register file
-  config_t                                    cfg;
-  counter_inc_t                               inc;
-  logic                                       svc_valid;
-  service_t                                   svc;
-  logic                                       svc_ready;
+  config_t                                       cfg;
+  counter_inc_t                                  inc;
+  logic                                          svc_valid;
+  service_t                                      svc;
+  logic                                          svc_ready;
 
   // Per-group views for units with unpacked ports
-  logic                                       a_stream_valid      [NUM_GROUPS];
-  logic                                       a_stream_ready      [NUM_GROUPS];
-  logic                                       a_op_valid          [NUM_GROUPS];
-  bucket_op_t                                 a_op                [NUM_GROUPS];
-  logic                                       a_pf_valid          [NUM_GROUPS];
-  logic         [   ENTRY_W-1:0]              a_pf_entry          [NUM_GROUPS];
-  logic                                       a_pf_follow         [NUM_GROUPS];
-  logic                                       a_pf_grant          [NUM_GROUPS];
-  logic         [   ENTRY_W-1:0]              a_lnk_next          [NUM_GROUPS];
-  logic                                       a_lnk_double        [NUM_GROUPS];
-  logic                                       a_pf_expect         [NUM_GROUPS];
-  logic                                       a_sw_valid          [NUM_GROUPS];
-  logic         [   ENTRY_W-1:0]              a_sw_entry          [NUM_GROUPS];
-  logic         [   ENTRY_W-1:0]              a_sw_next           [NUM_GROUPS];
-  logic                                       a_sw_ready          [NUM_GROUPS];
-  logic                                       a_spl_valid         [NUM_GROUPS];
-  list_t                                      a_spl_list          [NUM_GROUPS];
-  logic                                       a_spl_ready         [NUM_GROUPS];
-  logic                                       a_rd_valid          [NUM_GROUPS];
-  logic                                       a_rd_grant          [NUM_GROUPS];
-  logic                                       a_drop              [NUM_GROUPS];
-  logic         [   ENTRY_W-1:0]              w_wk_entry          [NUM_GROUPS];
-  held_t                                      w_hr_data           [NUM_GROUPS];
+  logic                                          a_stream_valid      [NUM_GROUPS];
+  logic                                          a_stream_ready      [NUM_GROUPS];
+  logic                                          a_op_valid          [NUM_GROUPS];
+  bucket_op_t                                    a_op                [NUM_GROUPS];
+  logic                                          a_pf_valid          [NUM_GROUPS];
+  logic         [      ENTRY_W-1:0]              a_pf_entry          [NUM_GROUPS];
+  logic                                          a_pf_follow         [NUM_GROUPS];
+  logic                                          a_pf_grant          [NUM_GROUPS];
+  logic         [      ENTRY_W-1:0]              a_lnk_next          [NUM_GROUPS];
+  logic                                          a_lnk_double        [NUM_GROUPS];
+  logic                                          a_pf_expect         [NUM_GROUPS];
+  logic                                          a_sw_valid          [NUM_GROUPS];
+  logic         [      ENTRY_W-1:0]              a_sw_entry          [NUM_GROUPS];
+  logic         [      ENTRY_W-1:0]              a_sw_next           [NUM_GROUPS];
+  logic                                          a_sw_ready          [NUM_GROUPS];
+  logic                                          a_spl_valid         [NUM_GROUPS];
+  list_t                                         a_spl_list          [NUM_GROUPS];
+  logic                                          a_spl_ready         [NUM_GROUPS];
+  logic                                          a_rd_valid          [NUM_GROUPS];
+  logic                                          a_rd_grant          [NUM_GROUPS];
+  logic                                          a_drop              [NUM_GROUPS];
+  logic         [      ENTRY_W-1:0]              w_wk_entry          [NUM_GROUPS];
+  held_t                                         w_hr_data           [NUM_GROUPS];
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_view
     assign a_stream_valid[g] = stream_valid[g];
@@ -377,6 +377,7 @@ module tgr_top
       .o_end_slot     (end_slot),
       .o_end_truncated(end_truncated),
       .o_end_corrected(end_corrected),
+      .o_gated_count  (gated_count),
       .i_credit       (credit),
       .i_release_valid(release_valid),
       .i_release_slot (release_slot)
@@ -403,8 +404,7 @@ module tgr_top
       .o_item         (item),
       .i_item_ready   (item_ready),
       .o_event_sent   (event_sent),
-      .o_truncated    (truncated),
-      .o_gated        (gated)
+      .o_truncated    (truncated)
   );
 
   tgr_enc u_enc (
@@ -457,7 +457,7 @@ module tgr_top
     inc.leaked        = leak_sum;
     inc.truncated     = truncated;
     inc.scrub         = scrub;
-    inc.gated         = gated;
+    inc.gated         = gated_count;
   end
 
   tgr_csr u_csr (

@@ -47,6 +47,9 @@ module tgr_walk
     output logic                   o_end_truncated,
     output logic                   o_end_corrected,
 
+    // Gated hits dropped in the cycle before
+    output logic [GATED_COUNT_W-1:0] o_gated_count,
+
     // Credit and release
     input logic [NUM_WALKS-1:0] i_credit,
     input logic                 i_release_valid,
@@ -58,6 +61,7 @@ module tgr_walk
   localparam int CREDIT_W = $clog2(HIT_BUF + 1);
   localparam int PENDING_W = $clog2(HIT_BUF + 1);
   localparam int MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
+  localparam int GROUP_COUNT_W = $clog2(NUM_GROUPS + 1);
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(HIT_BUF);
 
   // Slot state
@@ -111,6 +115,7 @@ module tgr_walk
   logic [NUM_GROUPS-1:0] trunc_ready;
   logic [NUM_GROUPS-1:0] hit_valid;
   walk_hit_t hit_head[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] hit_gated;
   logic [NUM_GROUPS-1:0] hit_pop;
 
   // Credits
@@ -128,12 +133,15 @@ module tgr_walk
   logic msg_pop;
   logic [NUM_GROUPS-1:0] trunc_accept;
 
+  // Gated drops
+  logic [NUM_GROUPS-1:0] gated_pop;
+  logic [GATED_COUNT_W-1:0] gated_count_r;
+
   // Hit merge
+  logic [NUM_GROUPS-1:0] merge_ready;
   logic [GROUP_W-1:0] merge_pointer_r;
   logic [GROUP_W-1:0] merge_pick;
   logic merge_valid;
-  logic [NUM_GROUPS-1:0] head_gated;
-  walk_hit_t merge_hit;
   logic hit_valid_r;
   walk_hit_t hit_r;
 
@@ -280,6 +288,7 @@ module tgr_walk
         .o_rd_entry    (o_rd_entry[g]),
         .i_rd_grant    (i_rd_grant[g]),
         .i_rd_data     (i_rd_data[g]),
+        .i_gate        (gate_r),
         .o_finish_valid(finish_valid[g]),
         .o_finish_chain(finish_chain[g]),
         .o_corr_valid  (corr_valid[g]),
@@ -292,6 +301,7 @@ module tgr_walk
         .i_trunc_ready (trunc_ready[g]),
         .o_hit_valid   (hit_valid[g]),
         .o_hit         (hit_head[g]),
+        .o_hit_gated   (hit_gated[g]),
         .i_hit_pop     (hit_pop[g])
     );
   end
@@ -315,19 +325,27 @@ module tgr_walk
   end
 
   // Count credits and hits not yet sent per slot
+  // A gated hit gives its credit back here, because it never reaches the
+  // slot buffer. The returns are added apart from the takes, which settle
+  // late in the cycle.
   always_comb begin
     for (int s = 0; s < NUM_WALKS; s++) begin
-      credit_nxt[s]  = credit_r[s];
-      pending_nxt[s] = pending_r[s];
+      logic [GROUP_COUNT_W-1:0] taken;
+      logic [GROUP_COUNT_W-1:0] dropped;
+      logic [CREDIT_W-1:0] returned;
+      taken   = '0;
+      dropped = '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (credit_take[g] && (credit_slot[g] == WALK_W'(s))) begin
-          credit_nxt[s]  = credit_nxt[s] - 1'b1;
-          pending_nxt[s] = pending_nxt[s] + 1'b1;
+          taken = taken + 1'b1;
+        end
+        if (gated_pop[g] && (hit_head[g].slot == WALK_W'(s))) begin
+          dropped = dropped + 1'b1;
         end
       end
-      if (i_credit[s]) begin
-        credit_nxt[s] = credit_nxt[s] + 1'b1;
-      end
+      returned = credit_r[s] + CREDIT_W'(dropped) + CREDIT_W'(i_credit[s]);
+      credit_nxt[s] = returned - CREDIT_W'(taken);
+      pending_nxt[s] = pending_r[s] + PENDING_W'(taken) - PENDING_W'(dropped);
       if (merge_valid && (hit_head[merge_pick].slot == WALK_W'(s))) begin
         pending_nxt[s] = pending_nxt[s] - 1'b1;
       end
@@ -447,20 +465,37 @@ module tgr_walk
       .o_count    (msg_count)
   );
 
-  assign msg_pop = o_wmsg_valid && i_wmsg_ready;
+  assign msg_pop   = o_wmsg_valid && i_wmsg_ready;
 
-  // Merge engine hits round robin
+  // Drop every gated engine head at once
+  assign gated_pop = hit_valid & hit_gated;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gated_count_r <= '0;
+    end else begin
+      gated_count_r <= GATED_COUNT_W'($countones(gated_pop));
+    end
+  end
+
+  assign o_gated_count = gated_count_r;
+
+  // Merge the other engine hits round robin
+  assign merge_ready   = hit_valid & ~hit_gated;
+
   always_comb begin
     merge_pick  = '0;
     merge_valid = 1'b0;
     for (int k = NUM_GROUPS - 1; k >= 0; k--) begin
-      if (hit_valid[GROUP_W'(k)+merge_pointer_r]) begin
+      if (merge_ready[GROUP_W'(k)+merge_pointer_r]) begin
         merge_pick  = GROUP_W'(k) + merge_pointer_r;
         merge_valid = 1'b1;
       end
     end
-    hit_pop = '0;
-    hit_pop[merge_pick] = merge_valid;
+    hit_pop = gated_pop;
+    if (merge_valid) begin
+      hit_pop[merge_pick] = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -475,27 +510,9 @@ module tgr_walk
     end
   end
 
-  // Gate every engine head against the gate of its walk
-  // Each head is compared before the merge mux, so the compare runs beside
-  // the merge select instead of after it.
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      gate_t gate;
-      logic [GATE_W-1:0] hit_time;
-      gate = gate_r[hit_head[g].slot];
-      hit_time = {1'b0, hit_head[g].offset, hit_head[g].hit.fine};
-      head_gated[g] = gate.on && ((hit_time < {1'b0, gate.start}) || (hit_time >= gate.stop));
-    end
-  end
-
-  always_comb begin
-    merge_hit = hit_head[merge_pick];
-    merge_hit.gated = head_gated[merge_pick];
-  end
-
   always_ff @(posedge i_clk) begin
     if (merge_valid) begin
-      hit_r <= merge_hit;
+      hit_r <= hit_head[merge_pick];
     end
   end
 
@@ -580,12 +597,76 @@ module tgr_walk
     else $error("tgr_walk: gate of a busy slot changed");
   end
 
-  a_hit_gated :
+  // Count the credit and pending changes of each slot in integers
+  int credit_expect [NUM_WALKS];
+  int pending_expect[NUM_WALKS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_WALKS; s++) begin
+      credit_expect[s]  = int'(credit_r[s]) + int'(i_credit[s]);
+      pending_expect[s] = int'(pending_r[s]);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (credit_take[g] && (int'(credit_slot[g]) == s)) begin
+          credit_expect[s]--;
+          pending_expect[s]++;
+        end
+        if (hit_pop[g] && hit_gated[g] && (int'(hit_head[g].slot) == s)) begin
+          credit_expect[s]++;
+        end
+        if (hit_pop[g] && (int'(hit_head[g].slot) == s)) begin
+          pending_expect[s]--;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_WALKS; s++) begin : g_count_check
+    a_gated_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !(take_wd && (dispatch_slot_r == WALK_W'(s)))
+                     |-> int'(credit_nxt[s]) == credit_expect[s])
+    else $error("tgr_walk: credit count differs from the takes and returns of its slot");
+
+    a_pending_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     int'(pending_nxt[s]) == pending_expect[s])
+    else $error("tgr_walk: pending count differs from the takes and pops of its slot");
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_head_check
+    a_head_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     hit_valid[g] |-> hit_gated[g] == !gate_keeps(
+        dispatch_gate_r[hit_head[g].slot], hit_head[g].offset, hit_head[g].hit.fine
+    ))
+    else $error("tgr_walk: gated flag differs from the gate of the walk");
+
+    a_gated_dropped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     hit_valid[g] && hit_gated[g] |-> hit_pop[g])
+    else $error("tgr_walk: gated head held in its engine");
+  end
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_pop & ~hit_valid) == '0)
+  else $error("tgr_walk: pop of an empty engine queue");
+
+  a_merge_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_hit_valid |-> o_hit.gated == !gate_keeps(
+                   merge_valid |-> hit_valid[merge_pick] && !hit_gated[merge_pick])
+  else $error("tgr_walk: gated hit offered to the merge");
+
+  a_hit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit_valid |-> gate_keeps(
       dispatch_gate_r[o_hit.slot], o_hit.offset, o_hit.hit.fine
   ))
-  else $error("tgr_walk: gated flag differs from the gate of the walk");
+  else $error("tgr_walk: gated hit sent");
+
+  a_gated_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_gated_count) == $past(
+      $countones(hit_pop & hit_gated)
+  ))
+  else $error("tgr_walk: gated count differs from the gated pops");
 
   a_window_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

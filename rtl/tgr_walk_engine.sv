@@ -39,6 +39,9 @@ module tgr_walk_engine
     input  logic               i_rd_grant,
     input  hit_t               i_rd_data,
 
+    // Gates of the walk slots
+    input gate_t i_gate[NUM_WALKS],
+
     // Chain end
     output logic               o_finish_valid,
     output logic [CHAIN_W-1:0] o_finish_chain,
@@ -56,6 +59,7 @@ module tgr_walk_engine
     // Hits
     output logic      o_hit_valid,
     output walk_hit_t o_hit,
+    output logic      o_hit_gated,
     input  logic      i_hit_pop
 );
 
@@ -66,6 +70,8 @@ module tgr_walk_engine
   localparam logic [SPACE_W-1:0] SPACE_FULL = SPACE_W'(HIT_FIFO_DEPTH);
   localparam logic [ISSUE_COUNT_W-1:0] ISSUE_FULL = ISSUE_COUNT_W'(ISSUE_DEPTH);
   localparam logic [TRUNC_COUNT_W-1:0] TRUNC_LIMIT = TRUNC_COUNT_W'(TRUNC_DEPTH - ISSUE_DEPTH - 2);
+  localparam int BOUND_W = FINE_W + 1;
+  localparam logic [BOUND_W-1:0] BOUND_ALL = BOUND_W'(1 << FINE_W);
 
   typedef struct packed {
     logic [CHAIN_W-1:0] chain;
@@ -73,9 +79,9 @@ module tgr_walk_engine
     logic               need_link;
   } issue_t;
 
-  // Hit queue entry, gated later in the merge
   typedef struct packed {
     logic [WALK_W-1:0]   slot;
+    logic                gated;
     logic [OFFSET_W-1:0] offset;
     hit_t                hit;
   } queued_hit_t;
@@ -128,6 +134,12 @@ module tgr_walk_engine
   logic [CHAIN_W-1:0] dat_chain_r;
   logic [SPACE_W-1:0] space_r;
   logic [SPACE_W-1:0] space_nxt;
+
+  // Gate bounds of the returning hit
+  logic [BOUND_W-1:0] low_bound;
+  logic [BOUND_W-1:0] high_bound;
+  logic [BOUND_W-1:0] low_bound_r;
+  logic [BOUND_W-1:0] high_bound_r;
 
   // Truncation queue
   logic trunc_push;
@@ -248,7 +260,35 @@ module tgr_walk_engine
       dat_late_chain_r <= dat_wait_chain_r;
     end
     if (dat_late_r) begin
-      dat_chain_r <= dat_late_chain_r;
+      dat_chain_r  <= dat_late_chain_r;
+      low_bound_r  <= low_bound;
+      high_bound_r <= high_bound;
+    end
+  end
+
+  // Turn the gate into fine-time bounds inside the crossing of the hit
+  // The bounds are set a cycle before the record returns, so that only two
+  // 9-bit compares follow the read data of the hit buffer. A record is kept
+  // when low_bound <= fine < high_bound, so a low bound of 256 keeps nothing
+  // and a high bound of 256 keeps the rest of the crossing.
+  always_comb begin
+    gate_t gate;
+    logic [OFFSET_W-1:0] offset;
+    gate = i_gate[dat_late_chain_r[CHAIN_W-1:OFFSET_W]];
+    offset = dat_late_chain_r[OFFSET_W-1:0];
+    low_bound = '0;
+    high_bound = BOUND_ALL;
+    if (gate.on) begin
+      if (offset == gate.start[TIME_W-1:FINE_W]) begin
+        low_bound = {1'b0, gate.start[FINE_W-1:0]};
+      end else if (offset < gate.start[TIME_W-1:FINE_W]) begin
+        low_bound = BOUND_ALL;
+      end
+      if ({1'b0, offset} == gate.stop[GATE_W-1:FINE_W]) begin
+        high_bound = {1'b0, gate.stop[FINE_W-1:0]};
+      end else if ({1'b0, offset} > gate.stop[GATE_W-1:FINE_W]) begin
+        high_bound = '0;
+      end
     end
   end
 
@@ -337,9 +377,11 @@ module tgr_walk_engine
 
   // Queue hits
   always_comb begin
-    hit_push_data.slot   = dat_chain_r[CHAIN_W-1:OFFSET_W];
+    hit_push_data.slot = dat_chain_r[CHAIN_W-1:OFFSET_W];
+    hit_push_data.gated = ({1'b0, i_rd_data.fine} < low_bound_r)
+        || ({1'b0, i_rd_data.fine} >= high_bound_r);
     hit_push_data.offset = dat_chain_r[OFFSET_W-1:0];
-    hit_push_data.hit    = i_rd_data;
+    hit_push_data.hit = i_rd_data;
   end
 
   tgr_fifo #(
@@ -358,11 +400,12 @@ module tgr_walk_engine
   );
 
   always_comb begin
-    o_hit.slot = hit_pop_data.slot;
-    o_hit.gated = 1'b0;
+    o_hit.slot   = hit_pop_data.slot;
     o_hit.offset = hit_pop_data.offset;
-    o_hit.hit = hit_pop_data.hit;
+    o_hit.hit    = hit_pop_data.hit;
   end
+
+  assign o_hit_gated = hit_pop_data.gated;
 
   // Reserve hit queue space at load
   always_comb begin
@@ -384,6 +427,34 @@ module tgr_walk_engine
 
   // Assertions
 `ifndef SYNTHESIS
+  // Apply the gate rule in integers
+  function automatic logic gate_keeps(gate_t gate, logic [OFFSET_W-1:0] offset,
+                                      logic [FINE_W-1:0] fine);
+    int hit_time;
+    hit_time = int'(offset) * (1 << FINE_W) + int'(fine);
+    return !gate.on || ((hit_time >= int'(gate.start)) && (hit_time < int'(gate.stop)));
+  endfunction
+
+  a_hit_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dat_pend_r |-> hit_push_data.gated == !gate_keeps(
+      i_gate[dat_chain_r[CHAIN_W-1:OFFSET_W]], dat_chain_r[OFFSET_W-1:0], i_rd_data.fine
+  ))
+  else $error("tgr_walk_engine: gated flag differs from the gate of the walk");
+
+  // Keep last cycle's gates
+  gate_t gate_seen_r[NUM_WALKS];
+
+  always_ff @(posedge i_clk) begin
+    gate_seen_r <= i_gate;
+  end
+
+  a_gate_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dat_pend_r |-> i_gate[dat_chain_r[CHAIN_W-1:OFFSET_W]]
+                   == gate_seen_r[dat_chain_r[CHAIN_W-1:OFFSET_W]])
+  else $error("tgr_walk_engine: gate changed under a returning record");
+
   a_insert_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ins_valid |-> !live_r[i_ins_chain])
   else $error("tgr_walk_engine: chain started twice");

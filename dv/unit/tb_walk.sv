@@ -26,6 +26,7 @@ module tb_walk;
     int exp_gated;
     gate_t gate;
     int unsigned exp_set[logic [63:0]];
+    int unsigned kept_set[logic [63:0]];
     int unsigned walk_set[logic [63:0]];
   endclass
 
@@ -69,6 +70,7 @@ module tb_walk;
   logic [WALK_W-1:0] end_slot;
   logic end_truncated;
   logic end_corrected;
+  logic [GATED_COUNT_W-1:0] gated_count;
   logic [NUM_WALKS-1:0] credit;
   logic release_valid;
   logic [WALK_W-1:0] release_slot;
@@ -83,7 +85,6 @@ module tb_walk;
   logic item_ready;
   logic event_sent;
   logic truncated_pulse;
-  logic gated_pulse;
 
   // Random grant and ready bits
   logic hr_rand_r;
@@ -160,6 +161,8 @@ module tb_walk;
   int walk_gated;
   int gated_pulses;
   int stalled_gated;
+  int model_gated_last;
+  int gated_count_seen[NUM_GROUPS+1];
   bit output_full_before;
   int expected_gated;
   int empty_gated_events;
@@ -205,6 +208,7 @@ module tb_walk;
       .o_end_slot     (end_slot),
       .o_end_truncated(end_truncated),
       .o_end_corrected(end_corrected),
+      .o_gated_count  (gated_count),
       .i_credit       (credit),
       .i_release_valid(release_valid),
       .i_release_slot (release_slot)
@@ -231,8 +235,7 @@ module tb_walk;
       .o_item         (item),
       .i_item_ready   (item_ready),
       .o_event_sent   (event_sent),
-      .o_truncated    (truncated_pulse),
-      .o_gated        (gated_pulse)
+      .o_truncated    (truncated_pulse)
   );
 
   // Grant in the same cycle as the request
@@ -553,8 +556,10 @@ module tb_walk;
       if (gate_passes(e.gate, k, int'(hit_m[g][entry].fine))) begin
         if (e.exp_set.exists(key)) begin
           e.exp_set[key]++;
+          e.kept_set[key]++;
         end else begin
-          e.exp_set[key] = 1;
+          e.exp_set[key]  = 1;
+          e.kept_set[key] = 1;
         end
         e.exp_hits++;
       end else begin
@@ -651,41 +656,34 @@ module tb_walk;
     end
   endtask
 
-  // Check one hit of the walk against its event and gate
-  task automatic check_walk_hit();
+  // Check one engine head that leaves its queue, sent or dropped
+  // The probe reads the pops of the walk only to know when a head leaves;
+  // the gate is applied by the model. Returns 1 if the model gates the head.
+  function automatic bit check_engine_pop(walk_hit_t head);
     event_c e;
     logic [63:0] key;
     bit keep;
     int hit_time;
-    e = slot_ev[int'(hit.slot)];
+    e = slot_ev[int'(head.slot)];
     if (e == null) begin
-      check(0, $sformatf("walk hit for slot %0d with no walk", hit.slot));
-      return;
+      check(0, $sformatf("engine hit for slot %0d with no walk", head.slot));
+      return 1'b0;
     end
     walk_hits++;
-    key = {1'b0, hit.offset, hit.hit};
+    key = {1'b0, head.offset, head.hit};
     if (e.walk_set.exists(key) && e.walk_set[key] != 0) begin
       e.walk_set[key]--;
     end else begin
       check(0, $sformatf(
             "event %0d walk hit offset %0d addr %0h fine %0d not expected",
             e.id,
-            hit.offset,
-            hit.hit.addr,
-            hit.hit.fine
+            head.offset,
+            head.hit.addr,
+            head.hit.fine
             ));
     end
-    hit_time = int'(hit.offset) * CROSSING_TIME + int'(hit.hit.fine);
-    keep = gate_passes(e.gate, int'(hit.offset), int'(hit.hit.fine));
-    check(hit.gated == !keep, $sformatf(
-          "event %0d hit at time %0d gated %0b, gate on %0b from %0d to %0d",
-          e.id,
-          hit_time,
-          hit.gated,
-          e.gate.on,
-          e.gate.start,
-          e.gate.stop
-          ));
+    hit_time = int'(head.offset) * CROSSING_TIME + int'(head.hit.fine);
+    keep = gate_passes(e.gate, int'(head.offset), int'(head.hit.fine));
     if (!keep) begin
       walk_gated++;
     end
@@ -694,6 +692,40 @@ module tb_walk;
       if (hit_time == int'(e.gate.start)) edge_start++;
       if (hit_time + 1 == int'(e.gate.stop)) edge_last++;
       if (hit_time == int'(e.gate.stop)) edge_stop++;
+    end
+    return !keep;
+  endfunction
+
+  // Check one hit that the walk sends against its event and gate
+  task automatic check_walk_hit();
+    event_c e;
+    logic [63:0] key;
+    int hit_time;
+    e = slot_ev[int'(hit.slot)];
+    if (e == null) begin
+      check(0, $sformatf("walk hit for slot %0d with no walk", hit.slot));
+      return;
+    end
+    key = {1'b0, hit.offset, hit.hit};
+    hit_time = int'(hit.offset) * CROSSING_TIME + int'(hit.hit.fine);
+    check(gate_passes(e.gate, int'(hit.offset), int'(hit.hit.fine)), $sformatf(
+          "event %0d sends a gated hit at time %0d, gate on %0b from %0d to %0d",
+          e.id,
+          hit_time,
+          e.gate.on,
+          e.gate.start,
+          e.gate.stop
+          ));
+    if (e.kept_set.exists(key) && e.kept_set[key] != 0) begin
+      e.kept_set[key]--;
+    end else begin
+      check(0, $sformatf(
+            "event %0d sent hit offset %0d addr %0h fine %0d not expected",
+            e.id,
+            hit.offset,
+            hit.hit.addr,
+            hit.hit.fine
+            ));
     end
   endtask
 
@@ -746,9 +778,15 @@ module tb_walk;
             missing += int'(cur_ev.walk_set[key]);
           end
           check(missing == 0, $sformatf("event %0d walk missing %0d hits", cur_ev.id, missing));
+          missing = 0;
+          foreach (cur_ev.kept_set[key]) begin
+            missing += int'(cur_ev.kept_set[key]);
+          end
+          check(missing == 0, $sformatf("event %0d walk did not send %0d hits", cur_ev.id, missing
+                ));
           expected_gated += cur_ev.exp_gated;
           check(gated_pulses >= expected_gated, $sformatf(
-                "event %0d trailer taken with %0d gated pulses, %0d gated hits so far",
+                "event %0d trailer taken with %0d gated hits counted, %0d expected so far",
                 cur_ev.id,
                 gated_pulses,
                 expected_gated
@@ -850,18 +888,36 @@ module tb_walk;
         take_message();
       end
 
-      // Walk hits, then event items
+      // Engine pops, walk hits, then event items
+      // The gated count follows its pops by one cycle.
+      begin
+        int model_gated;
+        model_gated = 0;
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (u_walk.hit_pop[g]) begin
+            model_gated += int'(check_engine_pop(u_walk.hit_head[g]));
+          end
+        end
+        check(int'(gated_count) == model_gated_last, $sformatf(
+              "gated count %0d, %0d heads gated by the model a cycle before",
+              gated_count,
+              model_gated_last
+              ));
+        model_gated_last = model_gated;
+      end
       if (hit_valid) begin
         check_walk_hit();
       end
       // Count gated drops made while the output buffer of the builder was full
-      // The pulse follows its drop by one cycle, and the probe reads the
-      // buffer state of the cycle before this edge.
-      if (gated_pulse) begin
-        gated_pulses++;
+      // The probe reads the buffer state of the cycle before this edge.
+      if (gated_count != 0) begin
+        gated_pulses += int'(gated_count);
         if (output_full_before) begin
-          stalled_gated++;
+          stalled_gated += int'(gated_count);
         end
+      end
+      if (int'(gated_count) <= NUM_GROUPS) begin
+        gated_count_seen[gated_count]++;
       end
       output_full_before = !u_evb.out_ready;
       if (item_valid && item_ready) begin
@@ -1002,9 +1058,9 @@ module tb_walk;
           "truncated pulses %0d, %0d expected", truncated_pulses, truncated_count));
     check(!wmsg_valid, "walk messages left over");
     check(gated_pulses == expected_gated, $sformatf(
-          "gated pulses %0d, %0d gated hits expected", gated_pulses, expected_gated));
+          "gated count sums to %0d, %0d gated hits expected", gated_pulses, expected_gated));
     check(walk_gated == expected_gated, $sformatf(
-          "walk flagged %0d hits gated, %0d expected", walk_gated, expected_gated));
+          "model gated %0d engine heads, %0d expected", walk_gated, expected_gated));
     if (gate_pct > 0 && num_events >= 100) begin
       for (int k = 0; k < GATE_KINDS; k++) begin
         check(gate_kind_count[k] > 0, $sformatf("no gate of kind %0d was drawn", k));
@@ -1021,7 +1077,12 @@ module tb_walk;
       if (stall_cycles > 0) begin
         check(stalled_gated > 0, "no gated hit was dropped with the output buffer full");
       end
+      check(gated_count_seen[NUM_GROUPS] > 0, $sformatf(
+            "never %0d gated hits dropped in one cycle", NUM_GROUPS));
     end
+    $display("tb_walk: cycles with 0 to %0d gated hits dropped: %0d %0d %0d %0d %0d", NUM_GROUPS,
+             gated_count_seen[0], gated_count_seen[1], gated_count_seen[2], gated_count_seen[3],
+             gated_count_seen[4]);
     $display("tb_walk: %0d events with the gate on, kinds %0d %0d %0d %0d %0d %0d %0d %0d",
              gate_on_count, gate_kind_count[0], gate_kind_count[1], gate_kind_count[2],
              gate_kind_count[3], gate_kind_count[4], gate_kind_count[5], gate_kind_count[6],
@@ -1095,6 +1156,10 @@ module tb_walk;
     gated_pulses = 0;
     stalled_gated = 0;
     output_full_before = 1'b0;
+    model_gated_last = 0;
+    for (int k = 0; k <= NUM_GROUPS; k++) begin
+      gated_count_seen[k] = 0;
+    end
     expected_gated = 0;
     empty_gated_events = 0;
     edge_before = 0;
