@@ -199,7 +199,7 @@ module tb_csr;
       value.leaked = (COUNT_W + 2)'($urandom);
       value.truncated = 1'($urandom);
       value.scrub = 1'($urandom);
-      value.gated = 1'($urandom);
+      value.gated = GATED_COUNT_W'($urandom_range(0, NUM_GROUPS));
       inc <= value;
       gated_count += value.gated;
       counts[0] += value.lost_hits;
@@ -490,6 +490,16 @@ module tb_csr;
     repeat (2) @(posedge clk);
     check_counters("after gated hits alone");
 
+    // Count several gated hits a cycle
+    inc.gated <= GATED_COUNT_W'(NUM_GROUPS);
+    repeat (10) @(posedge clk);
+    inc.gated <= GATED_COUNT_W'(3);
+    @(posedge clk);
+    inc.gated <= '0;
+    gated_count += 10 * NUM_GROUPS + 3;
+    repeat (2) @(posedge clk);
+    check_counters("after several gated hits a cycle");
+
     // Saturate GATED_HITS from a value deposited near the top
     @(negedge clk);
     u_dut.gated_hits_r = 32'hFFFF_FFF0;
@@ -519,6 +529,33 @@ module tb_csr;
     join
     clear_counts();
     check_counters("after a clear of GATED_HITS");
+
+    // Step GATED_HITS over the top with several hits a cycle
+    @(negedge clk);
+    u_dut.gated_hits_r = 32'hFFFF_FFF0;
+    inc.gated <= GATED_COUNT_W'(NUM_GROUPS);
+    repeat (3) @(posedge clk);
+    inc.gated <= '0;
+    repeat (2) @(posedge clk);
+    read_expect(R_GATED_HITS, 32'hFFFF_FFF0 + 32'(3 * NUM_GROUPS), "GATED_HITS below the top");
+    inc.gated <= GATED_COUNT_W'(2);
+    @(posedge clk);
+    inc.gated <= '0;
+    repeat (2) @(posedge clk);
+    read_expect(R_GATED_HITS, 32'hFFFF_FFF2 + 32'(3 * NUM_GROUPS), "GATED_HITS one below the top");
+    inc.gated <= GATED_COUNT_W'(3);
+    @(posedge clk);
+    inc.gated <= '0;
+    repeat (2) @(posedge clk);
+    read_expect(R_GATED_HITS, 32'hFFFF_FFFF, "GATED_HITS saturated past the top");
+    inc.gated <= GATED_COUNT_W'(NUM_GROUPS);
+    @(posedge clk);
+    inc.gated <= '0;
+    repeat (2) @(posedge clk);
+    read_expect(R_GATED_HITS, 32'hFFFF_FFFF, "GATED_HITS held at the top");
+    write_expect(R_COUNTER_CLEAR, 32'd1, 4'hF, 0, "COUNTER_CLEAR after GATED_HITS saturated");
+    clear_counts();
+    check_counters("after a clear of the saturated GATED_HITS");
 
     // Saturate LEAKED with its largest increment
     $display("tb_csr: saturation");
