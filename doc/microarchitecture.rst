@@ -461,6 +461,8 @@ o_start_valid                     out   walk dispatched
 o_hit_valid, o_hit                out   hits
 o_end_valid, o_end_slot,          out   walk finished
 o_end_truncated, o_end_corrected
+o_gated_count                     out   gated hits dropped in the cycle
+                                        before (0-4)
 i_credit[W]                       in    slot buffer credits
 i_release_valid, i_release_slot   in    slot released
 ================================  ====  ======================================
@@ -469,7 +471,8 @@ A walk step on an entry that is not the last of its chain needs both the link
 read and the data read granted in the same cycle. A step on the last entry
 needs the data read only, because the link of a list tail is never read.
 The engine expects the link response in the second cycle after the step
-and the record in the third, and pushes the record into its hit FIFO then.
+and the record in the third, and pushes the record into its hit FIFO then,
+with its gated flag.
 The FIFO place is reserved when the step is loaded, so the data latency
 changes neither the reservation nor the slot credits.
 
@@ -497,8 +500,6 @@ o_release_valid, o_release_slot   out   slot released
 o_item_valid, o_item;             o/i   event items
 i_item_ready
 o_event_sent, o_truncated         out   counter pulses
-o_gated                           out   a gated hit was dropped (counter
-                                        pulse)
 ================================  ====  ======================================
 
 tgr_enc
@@ -618,30 +619,37 @@ coded.
 Gate
 ~~~~
 
-The gate sits in ``tgr_walk``. Each walk slot keeps the ``gate_t`` of its
-descriptor from dispatch to release. The walk merges the hits of its four
-group engines into one register (``hit_r``) that drives ``o_hit``. The 11-bit
-window test runs on the head of every engine in parallel with the merge
-select, against the gate of the head's slot, and its result is stored in
-``hit_r`` as ``walk_hit_t.gated``. The compare therefore adds no stage and
-the walk still passes one hit a cycle.
+The gate sits in the group engines of ``tgr_walk``. Each walk slot keeps
+the ``gate_t`` of its descriptor from dispatch to release, and every engine
+sees the gates of all slots. One cycle before a record returns from the hit
+buffer, the engine turns the gate of the chain's slot into two 9-bit bounds
+on the fine time inside the chain's crossing and registers them. When the
+record arrives, it is gated unless ``low <= fine < high``, and the flag is
+stored with the hit in the engine's hit FIFO. The 11-bit window test thus
+adds no stage, and only two short compares follow the read data of the hit
+buffer.
 
-A gated hit is a hit like any other for the walk and its credits. It is
-pushed into its slot buffer in ``tgr_evb``, and when it reaches the head of
-the buffer of the event being built, ``tgr_evb`` pops it in that cycle
-without an item for the coder and without waiting for the coder's ready.
-The pop returns the credit as for a sent hit, the trailer's hit count does
-not include it, and ``o_gated`` pulses one cycle later into the counter
-increments of ``tgr_csr``. A run of gated hits costs one cycle per hit and
-never waits for the lane, so a gated event ends as soon as its walk does.
+In every cycle the walk pops every engine head that is gated, up to one per
+engine, and merges only the other heads into the register (``hit_r``) that
+drives ``o_hit``, one hit a cycle. A gated pop gives the credit of its hit
+back to the walk's credit count of the slot and takes the hit off the slot's
+pending count, just as a sent hit leaves them. Gated hits therefore never
+reach ``tgr_evb``, and they cost no merge cycle. The number of gated pops in
+a cycle (0 to 4) is registered onto ``o_gated_count``, which ``tgr_top``
+passes to ``tgr_csr`` as ``counter_inc_t.gated``. GATED_HITS adds it and
+saturates at all ones. A walk ends once its rows are reported and no hit of
+it is pending, so a run of gated hits delays the end only until the engines
+have popped them, and it never waits for the lane.
+
+The trailer's hit count is the number of hits pushed into the slot buffer
+for the event, which are the hits inside the gate.
 
 The header of an event with GATE set is held until the slot buffer of its
-walk holds a hit to send at its head, or the walk has ended with the buffer
-empty. Gated hits at the head of that buffer are dropped while the header
-waits. The walk starts its chains from the oldest crossing, and a gate that
-removes the oldest crossing would otherwise let the header go out with
-nothing behind it, so that the lane sent an idle inside the event. The hold
-costs header latency only while the first hits of the walk are gated.
+walk holds a hit or the walk has ended. The walk starts its chains from the
+oldest crossing, and a gate that removes the oldest crossing would otherwise
+let the header go out with nothing behind it, so that the lane sent an idle
+inside the event. The hold costs header latency only while the walk finds
+no hit inside the gate.
 
 Coder
 ~~~~~
