@@ -61,7 +61,6 @@ module tgr_walk
   localparam int CREDIT_W = $clog2(HIT_BUF + 1);
   localparam int PENDING_W = $clog2(HIT_BUF + 1);
   localparam int MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
-  localparam int GROUP_COUNT_W = $clog2(NUM_GROUPS + 1);
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(HIT_BUF);
 
   // Slot state
@@ -326,29 +325,24 @@ module tgr_walk
 
   // Count credits and hits not yet sent per slot
   // A gated hit gives its credit back here, because it never reaches the
-  // slot buffer. The returns are added apart from the takes, which settle
-  // late in the cycle.
+  // slot buffer. The takes settle late in the cycle, so they are applied
+  // last to sums of the other terms.
   always_comb begin
     for (int s = 0; s < NUM_WALKS; s++) begin
-      logic [GROUP_COUNT_W-1:0] taken;
-      logic [GROUP_COUNT_W-1:0] dropped;
-      logic [CREDIT_W-1:0] returned;
-      taken   = '0;
-      dropped = '0;
+      logic [NUM_GROUPS-1:0] taken;
+      logic [NUM_GROUPS-1:0] dropped;
+      logic [  CREDIT_W-1:0] returned;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (credit_take[g] && (credit_slot[g] == WALK_W'(s))) begin
-          taken = taken + 1'b1;
-        end
-        if (gated_pop[g] && (hit_head[g].slot == WALK_W'(s))) begin
-          dropped = dropped + 1'b1;
-        end
+        taken[g]   = credit_take[g] && (credit_slot[g] == WALK_W'(s));
+        dropped[g] = gated_pop[g] && (hit_head[g].slot == WALK_W'(s));
       end
-      returned = credit_r[s] + CREDIT_W'(dropped) + CREDIT_W'(i_credit[s]);
-      credit_nxt[s] = returned - CREDIT_W'(taken);
-      pending_nxt[s] = pending_r[s] + PENDING_W'(taken) - PENDING_W'(dropped);
+      returned = credit_r[s] + CREDIT_W'($countones(dropped)) + CREDIT_W'(i_credit[s]);
+      credit_nxt[s] = returned - CREDIT_W'($countones(taken));
+      pending_nxt[s] = pending_r[s] - PENDING_W'($countones(dropped));
       if (merge_valid && (hit_head[merge_pick].slot == WALK_W'(s))) begin
         pending_nxt[s] = pending_nxt[s] - 1'b1;
       end
+      pending_nxt[s] = pending_nxt[s] + PENDING_W'($countones(taken));
       if (take_wd && (dispatch_slot_r == WALK_W'(s))) begin
         credit_nxt[s] = CREDIT_FULL;
       end
