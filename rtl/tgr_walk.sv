@@ -325,24 +325,50 @@ module tgr_walk
 
   // Count credits and hits not yet sent per slot
   // A gated hit gives its credit back here, because it never reaches the
-  // slot buffer. The takes settle late in the cycle, so they are applied
-  // last to sums of the other terms.
+  // slot buffer. The takes and the credit from the slot buffer settle late
+  // in the cycle, so both counts are formed first for every number of takes
+  // and the late terms only select one.
   always_comb begin
     for (int s = 0; s < NUM_WALKS; s++) begin
       logic [NUM_GROUPS-1:0] taken;
       logic [NUM_GROUPS-1:0] dropped;
-      logic [  CREDIT_W-1:0] returned;
+      logic [NUM_GROUPS+1:0] at_least;
+      logic                  exact;
+      logic [  CREDIT_W-1:0] kept;
+      logic [  CREDIT_W-1:0] credit_plain;
+      logic [  CREDIT_W-1:0] credit_plus;
+      logic [ PENDING_W-1:0] left;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         taken[g]   = credit_take[g] && (credit_slot[g] == WALK_W'(s));
         dropped[g] = gated_pop[g] && (hit_head[g].slot == WALK_W'(s));
       end
-      returned = credit_r[s] + CREDIT_W'($countones(dropped)) + CREDIT_W'(i_credit[s]);
-      credit_nxt[s] = returned - CREDIT_W'($countones(taken));
-      pending_nxt[s] = pending_r[s] - PENDING_W'($countones(dropped));
-      if (merge_valid && (hit_head[merge_pick].slot == WALK_W'(s))) begin
-        pending_nxt[s] = pending_nxt[s] - 1'b1;
+
+      // Find the number of takes as a thermometer code
+      at_least = '0;
+      for (int mask = 0; mask < (1 << NUM_GROUPS); mask++) begin
+        if ((taken & NUM_GROUPS'(mask)) == NUM_GROUPS'(mask)) begin
+          at_least[$countones(mask)] = 1'b1;
+        end
       end
-      pending_nxt[s] = pending_nxt[s] + PENDING_W'($countones(taken));
+
+      // Sum the early terms
+      kept = credit_r[s] + CREDIT_W'($countones(dropped));
+      left = pending_r[s] - PENDING_W'($countones(dropped));
+      if (merge_valid && (hit_head[merge_pick].slot == WALK_W'(s))) begin
+        left = left - 1'b1;
+      end
+
+      // Select by the takes
+      credit_plain = '0;
+      credit_plus = '0;
+      pending_nxt[s] = '0;
+      for (int k = 0; k <= NUM_GROUPS; k++) begin
+        exact = at_least[k] && !at_least[k+1];
+        credit_plain = credit_plain | ({CREDIT_W{exact}} & (kept - CREDIT_W'(k)));
+        credit_plus = credit_plus | ({CREDIT_W{exact}} & (kept + CREDIT_W'(1) - CREDIT_W'(k)));
+        pending_nxt[s] = pending_nxt[s] | ({PENDING_W{exact}} & (left + PENDING_W'(k)));
+      end
+      credit_nxt[s] = i_credit[s] ? credit_plus : credit_plain;
       if (take_wd && (dispatch_slot_r == WALK_W'(s))) begin
         credit_nxt[s] = CREDIT_FULL;
       end
