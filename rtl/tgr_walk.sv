@@ -682,10 +682,29 @@ module tgr_walk
   ))
   else $error("tgr_walk: gated hit sent");
 
+  // Count the gated pops of last cycle
+  int gated_pops;
+  int gated_seen_r;
+
+  always_comb begin
+    gated_pops = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (hit_pop[g] && hit_gated[g]) begin
+        gated_pops++;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gated_seen_r <= 0;
+    end else begin
+      gated_seen_r <= gated_pops;
+    end
+  end
+
   a_gated_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_gated_count) == $past(
-      $countones(hit_pop & hit_gated)
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_gated_count) == gated_seen_r)
   else $error("tgr_walk: gated count differs from the gated pops");
 
   a_window_legal :
