@@ -46,120 +46,120 @@ module tgr_formal_trigpath
   } settings_t;
 
   // Fast commands and configuration
-  logic                           strobe;
-  logic        [       GAP_W-1:0] gap_r;
-  config_t                        cfg;
+  logic                            strobe;
+  logic        [        GAP_W-1:0] gap_r;
+  config_t                         cfg;
 
   // Close channel
-  logic                           close_valid;
-  logic        [       SEQ_W-1:0] close_seq;
-  logic        [      REFS_W-1:0] close_refs;
-  logic        [      HELD_W-1:0] close_row;
-  logic                           expire_close_ready;
-  logic                           close_ready;
-  logic                           close_take;
-  logic        [DECIDE_DELAY-1:0] decide_pipe_r;
-  logic        [       SEQ_W-1:0] decide_seq_r       [DECIDE_DELAY];
-  logic        [  NUM_GROUPS-1:0] dec_valid;
-  decide_t     [  NUM_GROUPS-1:0] dec;
-  logic                           done_valid;
-  logic        [       SEQ_W-1:0] done_seq;
-  logic                           row_free_valid;
-  logic        [      HELD_W-1:0] row_free;
+  logic                            close_valid;
+  logic        [        SEQ_W-1:0] close_seq;
+  logic        [       REFS_W-1:0] close_refs;
+  logic        [       HELD_W-1:0] close_row;
+  logic                            expire_close_ready;
+  logic                            close_ready;
+  logic                            close_take;
+  logic        [ DECIDE_DELAY-1:0] decide_pipe_r;
+  logic        [        SEQ_W-1:0] decide_seq_r       [DECIDE_DELAY];
+  logic        [   NUM_GROUPS-1:0] dec_valid;
+  decide_t     [   NUM_GROUPS-1:0] dec;
+  logic                            done_valid;
+  logic        [        SEQ_W-1:0] done_seq;
+  logic                            row_free_valid;
+  logic        [       HELD_W-1:0] row_free;
 
   // Splices and link reads of the list path
-  logic        [  NUM_GROUPS-1:0] spl_valid;
-  list_t       [  NUM_GROUPS-1:0] spl_list;
-  logic        [  NUM_GROUPS-1:0] wk_valid;
-  logic        [     ENTRY_W-1:0] wk_entry           [  NUM_GROUPS];
-  logic        [     ENTRY_W-1:0] lnk_next           [  NUM_GROUPS];
-  logic        [  NUM_GROUPS-1:0] rd_valid;
-  logic        [     ENTRY_W-1:0] rd_entry           [  NUM_GROUPS];
-  hit_t                           rd_data            [  NUM_GROUPS];
-  logic        [     COUNT_W+1:0] expire_leak;
+  logic        [   NUM_GROUPS-1:0] spl_valid;
+  list_t       [   NUM_GROUPS-1:0] spl_list;
+  logic        [   NUM_GROUPS-1:0] wk_valid;
+  logic        [      ENTRY_W-1:0] wk_entry           [  NUM_GROUPS];
+  logic        [      ENTRY_W-1:0] lnk_next           [  NUM_GROUPS];
+  logic        [   NUM_GROUPS-1:0] rd_valid;
+  logic        [      ENTRY_W-1:0] rd_entry           [  NUM_GROUPS];
+  hit_t                            rd_data            [  NUM_GROUPS];
+  logic        [      COUNT_W+1:0] expire_leak;
 
   // Held rows and walk messages
-  logic                           hr_valid;
-  logic        [      HELD_W-1:0] hr_row;
-  logic                           hr_grant;
-  held_t       [  NUM_GROUPS-1:0] hr_data;
-  held_t                          walk_hr_data       [  NUM_GROUPS];
-  logic                           wmsg_valid;
-  walk_msg_t                      wmsg;
-  logic                           wmsg_ready;
+  logic                            hr_valid;
+  logic        [       HELD_W-1:0] hr_row;
+  logic                            hr_grant;
+  held_t       [   NUM_GROUPS-1:0] hr_data;
+  held_t                           walk_hr_data       [  NUM_GROUPS];
+  logic                            wmsg_valid;
+  walk_msg_t                       wmsg;
+  logic                            wmsg_ready;
 
   // Dispatch, descriptors and walk progress
-  logic                           wd_valid;
-  walk_desc_t                     wd;
-  logic                           wd_ready;
-  logic                           ev_valid;
-  event_desc_t                    ev;
-  logic                           ev_ready;
-  logic                           served_done;
-  logic                           trig_lost;
-  logic                           trig_skipped;
-  logic                           scrub;
-  logic                           start_valid;
-  logic                           hit_valid;
-  walk_hit_t                      hit;
-  logic                           end_valid;
-  logic        [      WALK_W-1:0] end_slot;
-  logic                           end_truncated;
-  logic                           end_corrected;
-  logic        [   NUM_WALKS-1:0] credit;
-  logic                           release_valid;
-  logic        [      WALK_W-1:0] release_slot;
-  logic                           item_valid;
-  evb_item_t                      item;
-  logic                           event_sent;
-  logic                           event_truncated;
-  logic                           event_gated;
+  logic                            wd_valid;
+  walk_desc_t                      wd;
+  logic                            wd_ready;
+  logic                            ev_valid;
+  event_desc_t                     ev;
+  logic                            ev_ready;
+  logic                            served_done;
+  logic                            trig_lost;
+  logic                            trig_skipped;
+  logic                            scrub;
+  logic                            start_valid;
+  logic                            hit_valid;
+  walk_hit_t                       hit;
+  logic                            end_valid;
+  logic        [       WALK_W-1:0] end_slot;
+  logic                            end_truncated;
+  logic                            end_corrected;
+  logic        [    NUM_WALKS-1:0] credit;
+  logic                            release_valid;
+  logic        [       WALK_W-1:0] release_slot;
+  logic                            item_valid;
+  evb_item_t                       item;
+  logic                            event_sent;
+  logic                            event_truncated;
+  logic        [GATED_COUNT_W-1:0] gated_count;
 
   // Crossing state, read by the ingress only
-  logic                           sync;
-  logic        [       SEQ_W-1:0] seq;
-  logic        [      BCID_W-1:0] bcid;
-  logic        [       SEQ_W-1:0] open_span;
-  epoch_t                         epoch              [      EPOCHS];
+  logic                            sync;
+  logic        [        SEQ_W-1:0] seq;
+  logic        [       BCID_W-1:0] bcid;
+  logic        [        SEQ_W-1:0] open_span;
+  epoch_t                          epoch              [      EPOCHS];
 
   // Trigger numbering
-  logic                           cmd_trig;
-  logic                           cmd_cal;
-  logic                           cmd_ecr;
-  logic                           cmd_bcr;
-  settings_t                      programmed;
-  settings_t                      settings_r;
-  settings_t                      strobe_settings;
-  logic                           cal_armed_r;
-  logic        [             8:0] cal_left_r;
-  logic        [       TAG_W-1:0] cal_tag_r;
-  logic                           cal_fire;
-  logic        [      L1ID_W-1:0] l1id_r;
-  logic        [    NUMBER_W-1:0] port_count_r;
-  logic        [    NUMBER_W-1:0] watch_r;
-  logic        [    NUMBER_W-1:0] cal_number;
-  logic                           decide;
-  logic        [    NUMBER_W-1:0] decide_count_r;
-  logic        [    NUMBER_W-1:0] kept_count_r;
-  logic        [      LOST_W-1:0] lost_run_r;
-  logic                           kept;
-  logic        [    NUMBER_W-1:0] header_count_r;
-  logic                           header_take;
-  logic                           trailer_take;
-  logic                           decide_in_order;
-  logic                           header_in_order;
+  logic                            cmd_trig;
+  logic                            cmd_cal;
+  logic                            cmd_ecr;
+  logic                            cmd_bcr;
+  settings_t                       programmed;
+  settings_t                       settings_r;
+  settings_t                       strobe_settings;
+  logic                            cal_armed_r;
+  logic        [              8:0] cal_left_r;
+  logic        [        TAG_W-1:0] cal_tag_r;
+  logic                            cal_fire;
+  logic        [       L1ID_W-1:0] l1id_r;
+  logic        [     NUMBER_W-1:0] port_count_r;
+  logic        [     NUMBER_W-1:0] watch_r;
+  logic        [     NUMBER_W-1:0] cal_number;
+  logic                            decide;
+  logic        [     NUMBER_W-1:0] decide_count_r;
+  logic        [     NUMBER_W-1:0] kept_count_r;
+  logic        [       LOST_W-1:0] lost_run_r;
+  logic                            kept;
+  logic        [     NUMBER_W-1:0] header_count_r;
+  logic                            header_take;
+  logic                            trailer_take;
+  logic                            decide_in_order;
+  logic                            header_in_order;
 
   // Trailer timing
-  logic                           open_r;
-  logic                           steady_r;
-  logic        [     TIMER_W-1:0] timer_r;
-  logic        [      WALK_W-1:0] timed_slot_r;
-  logic        [  ROW_CHAINS-1:0] row_pushed;
-  logic        [   NUM_WALKS-1:0] row_waits;
-  logic        [   NUM_WALKS-1:0] slot_waited_r;
-  logic                           queue_waited;
-  logic                           trailer_late;
-  logic                           trailer_late_full;
+  logic                            open_r;
+  logic                            steady_r;
+  logic        [      TIMER_W-1:0] timer_r;
+  logic        [       WALK_W-1:0] timed_slot_r;
+  logic        [   ROW_CHAINS-1:0] row_pushed;
+  logic        [    NUM_WALKS-1:0] row_waits;
+  logic        [    NUM_WALKS-1:0] slot_waited_r;
+  logic                            queue_waited;
+  logic                            trailer_late;
+  logic                            trailer_late_full;
 
   // Space strobes a crossing apart
   assign strobe = i_fc_strobe && (gap_r == GAP_FULL);
@@ -311,6 +311,7 @@ module tgr_formal_trigpath
       .o_end_slot     (end_slot),
       .o_end_truncated(end_truncated),
       .o_end_corrected(end_corrected),
+      .o_gated_count  (gated_count),
       .i_credit       (credit),
       .i_release_valid(release_valid),
       .i_release_slot (release_slot)
@@ -337,8 +338,7 @@ module tgr_formal_trigpath
       .o_item         (item),
       .i_item_ready   (i_item_ready),
       .o_event_sent   (event_sent),
-      .o_truncated    (event_truncated),
-      .o_gated        (event_gated)
+      .o_truncated    (event_truncated)
   );
 
   // Number triggers at the fast-command port
