@@ -12,7 +12,10 @@ by ``dv/mutants/draw.py`` and committed before any run. A row is removed only
 if its mutant does not build or its line no longer exists, and a later draw
 only adds rows. A row whose line is
 gone is replaced with ``draw.py --append --replace <id>``, which draws one new
-line of the same unit and kind under the next free id.
+line of the same unit and kind under the next free id. When an edit rewrites
+a whole block, the rows of the removed lines leave without a replacement, and
+the changed lines are drawn with ``--since`` instead. The ids of removed rows
+are never given again.
 
 Drawing the table
 -----------------
@@ -103,7 +106,51 @@ since ``9733950``, the last commit before those edits::
 
 The changed lines hold 20 control and 23 datapath candidates. A count of 13
 gives each unit one control row and one datapath row. ``alloc`` has no changed
-datapath candidate, so it got one row. The table holds 51 rows.
+datapath candidate, so it got one row. The table held 51 rows.
+
+Gated hits were later dropped in the walk engines instead of the event
+builder, and ``GATED_HITS`` was made to add up to four gated hits a cycle and
+to saturate. That edit removed the lines of six rows, listed under Results.
+The rows ``m53`` to ``m62`` were drawn from the lines of ``walk``, ``evb``
+and ``csr`` changed since ``7be0c20``, the last commit before the edit. The
+draw was made before the six rows were removed, so that their ids are not
+given again::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 10 --since 7be0c20 \
+        --units "walk evb csr"
+
+The changed lines hold 20 control and 14 datapath candidates. The count keeps
+the ratio of the previous draw (13 rows for 43 candidates), which gives 10 for
+34 candidates. ``walk`` got three control and four datapath rows, ``csr`` one
+of each, and ``evb``, whose only changed candidates are control lines, one
+control row. The table holds 55 rows.
+
+=====  ========================  =====  ========  =========================
+Row    File                      Line   Kind      Operator
+=====  ========================  =====  ========  =========================
+m53    ``tgr_csr.sv``            404    control   swap_arms (saturation)
+m54    ``tgr_csr.sv``            403    datapath  add_sub (gated count sum)
+m55    ``tgr_evb.sv``            169    control   invert (send of a hit)
+m56    ``tgr_walk.sv``           488    control   and_or (message pop)
+m57    ``tgr_walk.sv``           504    control   invert (merge request)
+m58    ``tgr_walk_engine.sv``    382    control   gt_ge (gated flag)
+m59    ``tgr_walk.sv``           367    datapath  add_sub (credit select)
+m60    ``tgr_walk.sv``           369    datapath  add_sub (pending select)
+m61    ``tgr_walk.sv``           517    datapath  const (merge pop)
+m62    ``tgr_walk_engine.sv``    290    datapath  fill (gate high bound)
+=====  ========================  =====  ========  =========================
+
+The draw does not reach every part of the edit. The rows land on the high
+bound of the gate and the second term of the gated flag in
+``tgr_walk_engine``, on the merge and the credit and pending selects in
+``tgr_walk``, and on the sum and the saturation of ``GATED_HITS``. The line
+of ``m56`` was changed only in its alignment. Three new lines cannot be
+drawn, because they call ``$countones``: the credits that gated hits return
+(``kept`` in ``tgr_walk``), the pending count they clear (``left``) and the
+gated count of the walk (``gated_count_r``). The gated pop (``gated_pop``),
+the slot match of a dropped hit (``dropped``), the low bound of the gate and
+the first term of the gated flag are candidates that this draw did not pick,
+so no row plants a fault in them.
 
 Reading the table
 -----------------
@@ -200,8 +247,40 @@ the old numbers, ``m08`` would have gone into the hit branch of the packer in
 ``tgr_enc`` instead of the header branch, and ``m11`` into ``ST_TRAILER`` of
 ``tgr_evb`` instead of ``ST_SKIP_TRAILER``. The header hold of gated events
 in ``tgr_evb`` then moved the four ``evb`` rows once more, and they were run
-again on that RTL with ``--units evb``. Every row was killed except
-``m19`` and ``m48``, which were proved equivalent. No row is waived.
+again on that RTL with ``--units evb``.
+
+Gated hits were then dropped in the walk engines instead of the event
+builder. That edit removed the lines of six rows, which left the table:
+
+=====  ======  ========================================================
+Row    Unit    Removed line
+=====  ======  ========================================================
+m28    walk    pending decrement of a merged hit in ``tgr_walk``, now a
+               term of the pending select
+m42    csr     increment of ``GATED_HITS`` by one, now a saturating sum
+m45    evb     test of a gated hit at the head of a slot buffer
+m46    evb     pop of a gated hit in ``tgr_evb``
+m51    walk    gate compare of each engine head ahead of the merge
+m52    walk    hit time of each engine head ahead of the merge
+=====  ======  ========================================================
+
+The text of ``m46`` still occurs at the pop of a sent hit. That is another
+statement, and the runner would plant the fault there, so the row left with
+its line. The same edit moved the statements of ``m06`` and ``m07`` (csr),
+``m10`` and ``m11`` (evb), and ``m26``, ``m27``, ``m29`` and ``m30`` (walk),
+and their lines were moved with them. ``m11`` stays on the push of
+``ST_SKIP_TRAILER``, now at line 194. The lines of ``m04`` and ``m05``
+(bucket), ``m17`` and ``m18`` (lane) and ``m34`` and ``m36`` (agg) had not
+followed earlier edits of those units and were moved as well. Each of these
+six statements occurs once in its file, so the runner planted the same line
+before the move.
+
+The 19 rows of ``walk``, ``evb`` and ``csr`` were run again on the changed
+RTL with ``bash dv/mutants/run.sh --units "walk evb csr" --jobs 2`` and
+``TGR_BUILD_JOBS=1``, and every one was killed. The other units were not
+changed by the edit, and their figures are those of the last full run. Every
+row is killed except ``m19`` and ``m48``, which were proved equivalent. No
+row is waived.
 
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived
@@ -209,19 +288,20 @@ Unit     Rows    Killed    Equivalent  Survived
 agg      6       6         0           0
 alloc    4       4         0           0
 bucket   2       2         0           0
-csr      4       4         0           0
+csr      5       5         0           0
 enc      4       4         0           0
-evb      4       4         0           0
+evb      3       3         0           0
 expire   2       2         0           0
 ingress  5       4         1           0
 lane     2       2         0           0
 quad     2       2         0           0
 trig     9       8         1           0
-walk     7       7         0           0
+walk     11      11        0           0
+Total    55      53        2           0
 =======  ======  ========  ==========  =========
 
-All 51 rows were measured together by ``make mutants`` with
-``MUTANT_JOBS=2`` and ``TGR_BUILD_JOBS=1``. The rows ``m32`` to ``m39`` of
+The table of 51 rows before the gated drop was measured as a whole by
+``make mutants`` with ``MUTANT_JOBS=2`` and ``TGR_BUILD_JOBS=1``. The rows ``m32`` to ``m39`` of
 ``agg`` and ``quad`` had been measured on their own when they were drawn, and
 each was killed at its first run, so no test was added for them. A copy of
 ``m39`` with the assertion section of ``tgr_agg_in`` removed still failed
@@ -231,7 +311,8 @@ The rows ``m40`` to ``m52`` and the moved rows ``m01``, ``m02``, ``m08``,
 ``m11``, ``m14`` and ``m31`` were first run alone with
 ``bash dv/mutants/run.sh --table FILE``, where ``FILE`` held the header of
 the table and those rows. Every moved row was killed. Of the new rows, ``m43``
-and ``m48`` survived that run, and the others were killed.
+and ``m48`` survived that run, and the others were killed. Five of these rows
+have since left the table.
 
 =====  ===============  ===================================================
 Row    Test             First failure
@@ -247,21 +328,29 @@ m39    agg_stage_ready  assertion ``a_count`` of ``tgr_agg_in``
 m40    alloc            assertion ``a_pf_valid_ahead`` of ``tgr_alloc_group``
 m41    csr              a write of 0x401 to ``GATE_LENGTH`` answered without
                         an error
-m42    csr              ``GATED_HITS`` read 0xFFFFFFFF after 252 increments
 m43    enc_split_stall  assertion ``a_split_tail`` of ``tgr_enc``
 m44    enc              a hit word sent as a control word
-m45    walk             assertion ``a_gated_not_sent`` of ``tgr_evb``
-m46    walk             no progress for 20000 cycles (cycle watchdog)
 m47    ingress          a record with the wrong sequence number
 m49    trig             a scrub pulse without an upset
 m50    trig             assertion ``a_gate_stop`` of ``tgr_trig_time``
-m51    walk             assertion ``a_hit_gated`` of ``tgr_walk``
-m52    walk             assertion ``a_hit_gated`` of ``tgr_walk``
+m53    csr              ``GATED_HITS`` read 0xFFFFFFFF after reset
+m54    csr              assertion ``a_gated_no_wrap`` of ``tgr_csr``
+m55    walk             no progress for 20000 cycles (cycle watchdog)
+m56    walk             assertion ``a_pop_empty`` of the message FIFO
+m57    walk             assertion ``a_pending_count`` of ``tgr_walk``
+m58    walk             assertion ``a_hit_gated`` of ``tgr_walk_engine``
+m59    walk             assertion ``a_gated_credit`` of ``tgr_walk``
+m60    walk             assertion ``a_pending_count`` of ``tgr_walk``
+m61    walk             assertion ``a_pending_count`` of ``tgr_walk``
+m62    walk             assertion ``a_hit_gated`` of ``tgr_walk_engine``
 =====  ===============  ===================================================
 
-Six of the new rows were stopped by an assertion of the design. A copy of
-each with the assertion section of its file removed still failed its test on
-a check of the testbench:
+Most of the rows from ``m40`` on were stopped by an assertion of the design.
+A copy of each with the assertion section of its file removed still failed
+its test on a check of the testbench. For ``m54`` and ``m56`` to ``m62`` the
+sections of every RTL file of the bench were removed (``tgr_fifo`` and
+``tgr_skid`` included), and the same copies without a fault passed ``walk``
+and ``csr``:
 
 =====  =========================================================
 Row    First failure without the assertions
@@ -269,11 +358,21 @@ Row    First failure without the assertions
 m40    the pool and the reads in flight hold 9 entries with no
        record pending, more than the pool depth
 m43    word 70 differs from the model
-m45    a hit that the model does not expect in event 0
 m50    a dispatched gate whose end is not start plus length
-m51    a hit outside the gate that is not marked gated
-m52    a hit inside the gate that is marked gated
+m54    ``GATED_HITS`` read 0xFFFFFBF1 where the model gives 0x411
+m56    a row done for a row with no walk on it
+m57    an engine hit for a slot with no walk
+m58    a gated count of 2 where the model gated 3 heads
+m59    32 hits of event 18 missing
+m60    no progress for 20000 cycles (cycle watchdog)
+m61    a hit that the model does not expect in event 0
+m62    a gated count of 2 where the model gated 3 heads
 =====  =========================================================
+
+Without the assertions, ``m61`` sends the same hit again on every cycle. The
+testbench reports each copy, but its cycle watchdog counts every sent item as
+progress, so the test does not end by itself before the wall-clock limit of
+``dv/run_tests.py``. That copy was stopped after its first failures.
 
 ``m43`` shifts the tail of a split code up while the packer still holds its
 first piece. The test ``enc`` sends only events without the fine time, whose
