@@ -255,8 +255,8 @@ builder. That edit removed the lines of six rows, which left the table:
 =====  ======  ========================================================
 Row    Unit    Removed line
 =====  ======  ========================================================
-m28    walk    pending decrement of a merged hit in ``tgr_walk``, now a
-               term of the pending select
+m28    walk    pending decrement of a merged hit in ``tgr_walk``, now
+               taken from ``left``
 m42    csr     increment of ``GATED_HITS`` by one, now a saturating sum
 m45    evb     test of a gated hit at the head of a slot buffer
 m46    evb     pop of a gated hit in ``tgr_evb``
@@ -301,11 +301,11 @@ Total    55      53        2           0
 =======  ======  ========  ==========  =========
 
 The table of 51 rows before the gated drop was measured as a whole by
-``make mutants`` with ``MUTANT_JOBS=2`` and ``TGR_BUILD_JOBS=1``. The rows ``m32`` to ``m39`` of
-``agg`` and ``quad`` had been measured on their own when they were drawn, and
-each was killed at its first run, so no test was added for them. A copy of
-``m39`` with the assertion section of ``tgr_agg_in`` removed still failed
-``agg_stage_ready``, first on a read of ``STATUS``.
+``make mutants`` with ``MUTANT_JOBS=2`` and ``TGR_BUILD_JOBS=1``. The rows
+``m32`` to ``m39`` of ``agg`` and ``quad`` had been measured on their own when
+they were drawn, and each was killed at its first run, so no test was added
+for them. A copy of ``m39`` with the assertion section of ``tgr_agg_in``
+removed still failed ``agg_stage_ready``, first on a read of ``STATUS``.
 
 The rows ``m40`` to ``m52`` and the moved rows ``m01``, ``m02``, ``m08``,
 ``m11``, ``m14`` and ``m31`` were first run alone with
@@ -345,9 +345,9 @@ m61    walk             assertion ``a_pending_count`` of ``tgr_walk``
 m62    walk             assertion ``a_hit_gated`` of ``tgr_walk_engine``
 =====  ===============  ===================================================
 
-Most of the rows from ``m40`` on were stopped by an assertion of the design.
-A copy of each with the assertion section of its file removed still failed
-its test on a check of the testbench. For ``m54`` and ``m56`` to ``m62`` the
+Eleven of the rows from ``m40`` on were stopped by an assertion of the design.
+A copy of each with the assertion section of its file removed still failed its
+test on a check of the testbench. For ``m54`` and ``m56`` to ``m62`` the
 sections of every RTL file of the bench were removed (``tgr_fifo`` and
 ``tgr_skid`` included), and the same copies without a fault passed ``walk``
 and ``csr``:
