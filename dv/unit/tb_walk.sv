@@ -250,12 +250,21 @@ module tb_walk;
   always #1 clk = ~clk;
 
   // Record a check result
+  // Stop at FAIL_LIMIT failures, because a design that repeats one hit keeps
+  // the watchdog satisfied and would otherwise run without end.
+  localparam int FAIL_LIMIT = 100;
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       $display("FAIL: cycle %0d: %s", cycle, what);
+      if (failed >= FAIL_LIMIT) begin
+        $display("tb_walk: stopped after %0d failures", failed);
+        $display("tb_walk: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 
