@@ -436,8 +436,8 @@ o_wd_valid, o_wd; i_wd_ready      o/i   walk dispatch
 o_ev_valid, o_ev; i_ev_ready      o/i   event descriptors
 i_served_done                     in    served event finished
 o_trig_lost, o_skipped            out   counter pulses
-o_scrub                           out   an active-configuration copy was
-                                        repaired
+o_scrub                           out   active-configuration copies
+                                        repaired in the cycle (0 to 3)
 ================================  ====  ======================================
 
 tgr_walk

@@ -234,9 +234,11 @@ ecr_l1id           A script of about 400 strobes with TRIG, ECR and NOP,
                    the test from the script.
 scrub              One copy of LATENCY upset for one cycle, once in a quiet
                    cycle and once in the cycle of a BCR strobe that loads a
-                   new LATENCY. The copy is repaired, LATENCY reads the
-                   programmed value, SCRUBBED counts each upset once, and the
-                   events follow the programmed LATENCY.
+                   new LATENCY, then one copy each of the active LATENCY and
+                   WINDOW in the same cycle. Every copy is repaired, LATENCY
+                   reads the programmed value, SCRUBBED counts each repaired
+                   copy once (4 in all), and the events follow the programmed
+                   LATENCY.
 flist_error        Two bits flipped in the first 128 link words of every group
                    while the list of an untriggered crossing of 200 records
                    waits on the free list and nothing allocates. With traffic
@@ -1428,7 +1430,8 @@ injected in the cycle of a BCR strobe.
 The single_error, link_error, link_error_data, group_empty, flist_error,
 flist_phantom, scrub, counter_saturate, fine_gate_saturate and mixed tests
 write into the design through the hierarchical paths of
-``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD``, ``TGR_LATENCY_COPY0``, in
+``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD``, ``TGR_LATENCY_COPY0``, in scrub
+``TGR_ACTIVE_LATENCY_COPY1`` and ``TGR_ACTIVE_WINDOW_COPY2``, in
 counter_saturate ``TGR_COUNTER`` and in fine_gate_saturate
 ``TGR_GATED_HITS``).
 link_error_data and group_empty also read link words through
@@ -1437,10 +1440,10 @@ next entry, and counter_saturate reads every preloaded counter back over
 APB. The steering assertion and the free-count count of
 group_empty read ``TGR_FREE_COUNT``, ``TGR_STEER_PUSH``, ``TGR_STREAM_RECORDS`` and
 ``TGR_STREAM_ITEMS``. The netlist build has none of these paths. It leaves
-out the steering assertion and the free-count count, and it points the four
+out the steering assertion and the free-count count, and it points the six
 write paths at placeholders, so the tests that write into the design fail
-there on their placeholder check. The upset of scrub is a value written into
-the copy for one cycle, not a ``force``, so that exactly one repair is
+there on their placeholder check. An upset of scrub is a value written into
+a copy for one cycle, not a ``force``, so that exactly one repair per copy is
 expected.
 
 The specification gives no latency between an event at a port and its count,

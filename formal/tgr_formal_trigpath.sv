@@ -98,7 +98,7 @@ module tgr_formal_trigpath
   logic                            served_done;
   logic                            trig_lost;
   logic                            trig_skipped;
-  logic                            scrub;
+  logic [1:0]                      scrub;
   logic                            start_valid;
   logic                            hit_valid;
   walk_hit_t                       hit;

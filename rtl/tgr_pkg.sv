@@ -285,7 +285,7 @@ package tgr_pkg;
     logic [2:0] uncorrectable;
     logic [COUNT_W+1:0] leaked;
     logic truncated;
-    logic scrub;
+    logic [1:0] scrub;
     logic [GATED_COUNT_W-1:0] gated;
   } counter_inc_t;
 

@@ -119,7 +119,7 @@ module tgr_top
   logic                                          served_done;
   logic                                          trig_lost;
   logic                                          skipped;
-  logic                                          scrub;
+  logic [1:0]                                    scrub;
 
   // Walk to event builder
   logic                                          start_valid;

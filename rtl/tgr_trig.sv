@@ -35,7 +35,7 @@ module tgr_trig
     input  logic                     i_served_done,
     output logic                     o_trig_lost,
     output logic                     o_skipped,
-    output logic                     o_scrub
+    output logic [1:0]               o_scrub
 );
 
   localparam int DESCRIPTOR_DEPTH = TQ_DEPTH + SKIP_DEPTH;

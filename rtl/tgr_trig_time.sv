@@ -24,7 +24,7 @@ module tgr_trig_time
     output logic      [ WIN_W-1:0] o_window,
     output logic                   o_send,
     output gate_t                  o_gate,
-    output logic                   o_scrub
+    output logic      [       1:0] o_scrub
 );
 
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
@@ -70,7 +70,7 @@ module tgr_trig_time
   logic         [ AGE_W-1:0] hold_close_nxt;
   logic         [ WIN_W-1:0] hold_left_r;
   logic         [ WIN_W-1:0] hold_left_nxt;
-  logic                      scrub_r;
+  logic [1:0]                scrub_r;
 
   logic                      epoch_valid_r    [EPOCHS];
   logic                      epoch_valid_nxt  [EPOCHS];
@@ -263,7 +263,7 @@ module tgr_trig_time
       tracked_age_r <= '0;
       hold_close_r  <= '0;
       hold_left_r   <= '0;
-      scrub_r       <= 1'b0;
+      scrub_r       <= '0;
       for (int i = 0; i < EPOCHS; i++) begin
         epoch_valid_r[i] <= 1'b0;
         epoch_len_r[i]   <= '0;
@@ -279,7 +279,7 @@ module tgr_trig_time
       tracked_age_r <= tracked_age_nxt;
       hold_close_r  <= hold_close_nxt;
       hold_left_r   <= hold_left_nxt;
-      scrub_r       <= latency_mismatch || window_mismatch || fine_mismatch;
+      scrub_r       <= 2'(latency_mismatch) + 2'(window_mismatch) + 2'(fine_mismatch);
       for (int i = 0; i < EPOCHS; i++) begin
         epoch_valid_r[i] <= epoch_valid_nxt[i];
         epoch_len_r[i]   <= epoch_len_nxt[i];

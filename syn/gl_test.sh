@@ -50,6 +50,8 @@ cat > "$work/include/tb_paths.svh" <<'PATHS'
 `define TGR_LINK_WORD(group, entry) tb_top.link_word_placeholder[group][entry]
 `define TGR_LATENCY_PATH_PLACEHOLDER
 `define TGR_LATENCY_COPY0 tb_top.link_word_placeholder[0][0]
+`define TGR_ACTIVE_LATENCY_COPY1 tb_top.link_word_placeholder[0][1]
+`define TGR_ACTIVE_WINDOW_COPY2 tb_top.link_word_placeholder[0][2]
 `define TGR_COUNTER_PATH_PLACEHOLDER
 `define TGR_COUNTER(index) tb_top.counter_placeholder[index]
 `define TGR_STEER_PATH_PLACEHOLDER

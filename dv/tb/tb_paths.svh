@@ -10,6 +10,10 @@
 // First copy of the programmed LATENCY register
 `define TGR_LATENCY_COPY0 tb_top.u_dut.u_csr.u_latency.u_copy0.value_r
 
+// Copies of the active LATENCY and WINDOW registers
+`define TGR_ACTIVE_LATENCY_COPY1 tb_top.u_dut.u_trig.u_time.u_latency.u_copy1.value_r
+`define TGR_ACTIVE_WINDOW_COPY2 tb_top.u_dut.u_trig.u_time.u_window.u_copy2.value_r
+
 // Counter of one index in address order, from LOST_HITS to SCRUBBED
 `define TGR_COUNTER(index) tb_top.u_dut.u_csr.counter_r[index]
 

@@ -2004,7 +2004,25 @@ module tb_top;
           "LATENCY copy 0 holds 0x%0h after the upset, expected 0x%0h", `TGR_LATENCY_COPY0, saved));
   endtask
 
-  // Left inline because it calls latency_upset
+  // Upset one copy each of the active LATENCY and WINDOW in the same cycle
+  // Keep this task and its callers inline for the same reason as latency_upset.
+  task automatic active_upset();
+    logic [31:0] latency_saved;
+    logic [31:0] window_saved;
+    latency_saved = 32'(`TGR_ACTIVE_LATENCY_COPY1);
+    window_saved  = 32'(`TGR_ACTIVE_WINDOW_COPY2);
+    `TGR_ACTIVE_LATENCY_COPY1 = ~`TGR_ACTIVE_LATENCY_COPY1;
+    `TGR_ACTIVE_WINDOW_COPY2  = ~`TGR_ACTIVE_WINDOW_COPY2;
+    repeat (3) @(negedge clk);
+    check(32'(`TGR_ACTIVE_LATENCY_COPY1) == latency_saved, $sformatf(
+          "active LATENCY copy 1 holds 0x%0h after the upset, expected 0x%0h",
+          `TGR_ACTIVE_LATENCY_COPY1, latency_saved));
+    check(32'(`TGR_ACTIVE_WINDOW_COPY2) == window_saved, $sformatf(
+          "active WINDOW copy 2 holds 0x%0h after the upset, expected 0x%0h",
+          `TGR_ACTIVE_WINDOW_COPY2, window_saved));
+  endtask
+
+  // Left inline because it calls latency_upset and active_upset
   task automatic test_scrub();
     logic [31:0] value;
     bit on_bcr;
@@ -2049,6 +2067,14 @@ module tb_top;
     // Count the repair when SCRUBBED took exactly the upset of the BCR cycle
     apb_read(REG_SCRUBBED, value);
     if (on_bcr && value == 2) repairs_on_bcr++;
+    run_crossings(50);
+
+    // Upset two active registers in one cycle, which count as two repairs
+    info("upset in active LATENCY copy 1 and active WINDOW copy 2 in one cycle");
+    @(negedge clk);
+    active_upset();
+    scrubs_expected = 4;
+    read_expect(REG_SCRUBBED, 0, 4);
     run_crossings(200);
     drain_events();
     check_counters();

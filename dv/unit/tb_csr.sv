@@ -198,7 +198,7 @@ module tb_csr;
       value.uncorrectable = 3'($urandom);
       value.leaked = (COUNT_W + 2)'($urandom);
       value.truncated = 1'($urandom);
-      value.scrub = 1'($urandom);
+      value.scrub = 2'($urandom);
       value.gated = GATED_COUNT_W'($urandom_range(0, NUM_GROUPS));
       inc <= value;
       gated_count += value.gated;

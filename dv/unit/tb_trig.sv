@@ -37,7 +37,7 @@ module tb_trig;
   logic                     i_served_done;
   logic                     o_trig_lost;
   logic                     o_skipped;
-  logic                     o_scrub;
+  logic [1:0]               o_scrub;
 
   tgr_trig dut (
       .i_clk           (clk),
@@ -592,10 +592,10 @@ module tb_trig;
         end
       end
       check_pending = 0;
-      if (o_scrub && scrub_allowed) begin
-        scrubs_seen++;
+      if (scrub_allowed) begin
+        scrubs_seen += int'(o_scrub);
       end else begin
-        check(!o_scrub, "scrub pulse without an upset");
+        check(o_scrub == 0, "scrub pulse without an upset");
       end
       if (o_trig_lost) dut_lost_total++;
       if (o_skipped) dut_skip_total++;
@@ -1026,6 +1026,19 @@ module tb_trig;
     random_crossings(20, 30, 0, 0);
     check(scrubs_seen == 1, $sformatf(
           "%0d scrub pulses after a fine-time upset, expected 1", scrubs_seen));
+
+    // Upset the three active registers in one cycle
+    // Each repaired copy counts, so the cycle reports three repairs.
+    $display("tb_trig: upset of LATENCY, WINDOW and fine-time copies in one cycle");
+    random_crossings(6, 30, 0, 0);
+    scrubs_seen = 0;
+    idle(3);
+    dut.u_time.u_latency.u_copy0.value_r = ~dut.u_time.u_latency.u_copy0.value_r;
+    dut.u_time.u_window.u_copy1.value_r  = ~dut.u_time.u_window.u_copy1.value_r;
+    dut.u_time.u_fine.u_copy2.value_r    = ~dut.u_time.u_fine.u_copy2.value_r;
+    random_crossings(20, 30, 0, 0);
+    check(scrubs_seen == 3, $sformatf(
+          "%0d repairs counted after three upsets in one cycle, expected 3", scrubs_seen));
     scrub_allowed = 0;
     drain("upset");
 

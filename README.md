@@ -318,7 +318,6 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 |---|---|
 | Release 2.0 closure runs not complete | On the RTL of the fine time, `tgr_enc`, `tgr_csr` and `tgr_walk` are laid out and close. `tgr_evb` was laid out before the header hold of a gated event and must be laid out again. `tgr_ingress`, `tgr_alloc` and `tgr_trig` are not laid out on it, so their committed port reports are those of release 1.1: the first layout of `tgr_trig` was stopped by the kernel for lack of memory during detailed routing while a second layout ran beside it. `make -C syn boundary`, `make synth` of `tgr_top` and `tgr_quad`, `make -C syn gl` and `gl-test` have not been run on this RTL, nor `make regress SEEDS=100` and `make regress-quad SEEDS=100` (the mixed test passed on its 14 listed seeds and on seeds 1 to 20 and 101 to 160 of an earlier state of this RTL). |
 | Bonded slot efficiency below 95 % at the gated N = 4 load point | `quad_load_n4_gate` and its two extra seeds skip and lose nothing, as the target of the gated load points asks, but only 92.3 % of the bonded slots carry frame blocks while a frame waits (93.7 % while another source holds a ready frame), against the 95 % of the `tgr_quad` targets. At N = 1 and 2 the gated points reach 99.9 % and 99.3 %. A gated frame of about 22 blocks starts cut-through at START_LEVEL and then runs dry, because the walk passes every hit, gated or not, through its merge at one hit a cycle, so an instance with half its hits gated makes about 0.4 blocks a cycle while four lanes take 0.67. Frames are not interleaved, so the other sources wait. Dropping gated hits before the merge would remove the limit. The three runs are listed as known. |
-| SCRUBBED counts a cycle of active-copy repairs once | The active LATENCY, WINDOW and fine-time settings of `tgr_trig` share one repair pulse into SCRUBBED, so two active registers repaired in the same cycle count once, where the specification counts every repaired copy. This was so for LATENCY and WINDOW in release 1.1 already. |
 | GATED_HITS is checked as a range when an event is cut | The specification does not say how many hits of an event cut by a core reset, a counter clear or a register-file reset are counted, or how many of a truncated event's records the gate saw. The testbench then checks GATED_HITS between bounds, and exactly in every other case. `fine_truncated` checks its own events exactly. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
