@@ -152,6 +152,19 @@ the slot match of a dropped hit (``dropped``), the low bound of the gate and
 the first term of the gated flag are candidates that this draw did not pick,
 so no row plants a fault in them.
 
+SCRUBBED was then made to count every repaired active copy of ``tgr_trig``,
+which rewrote the line of ``m49`` (the repair pulse of ``tgr_trig_time``).
+``m49`` left the table, and ``m63`` was drawn from the lines of ``trig``
+changed since ``5c04928``, the last commit before that edit::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 2 --since 5c04928 \
+        --units trig
+
+The rewritten line is the only candidate, a datapath line. A count of two
+gives one row to each kind, and the control kind has no candidate, so the
+draw adds one row, ``m63`` (add_sub on the sum of the repairs at line 282).
+The table holds 55 rows.
+
 Reading the table
 -----------------
 
@@ -278,7 +291,9 @@ before the move.
 The 19 rows of ``walk``, ``evb`` and ``csr`` were run again on the changed
 RTL with ``bash dv/mutants/run.sh --units "walk evb csr" --jobs 2`` and
 ``TGR_BUILD_JOBS=1``, and every one was killed. The other units were not
-changed by the edit, and their figures are those of the last full run. Every
+changed by the edit, and their figures are those of the last full run.
+``m63`` was run alone on the RTL that counts every repaired copy, with
+``bash dv/mutants/run.sh --table FILE``, and was killed by ``trig``. Every
 row is killed except ``m19`` and ``m48``, which were proved equivalent. No
 row is waived.
 
@@ -331,7 +346,6 @@ m41    csr              a write of 0x401 to ``GATE_LENGTH`` answered without
 m43    enc_split_stall  assertion ``a_split_tail`` of ``tgr_enc``
 m44    enc              a hit word sent as a control word
 m47    ingress          a record with the wrong sequence number
-m49    trig             a scrub pulse without an upset
 m50    trig             assertion ``a_gate_stop`` of ``tgr_trig_time``
 m53    csr              ``GATED_HITS`` read 0xFFFFFFFF after reset
 m54    csr              assertion ``a_gated_no_wrap`` of ``tgr_csr``
@@ -343,6 +357,7 @@ m59    walk             assertion ``a_gated_credit`` of ``tgr_walk``
 m60    walk             assertion ``a_pending_count`` of ``tgr_walk``
 m61    walk             assertion ``a_pending_count`` of ``tgr_walk``
 m62    walk             assertion ``a_hit_gated`` of ``tgr_walk_engine``
+m63    trig             1 repair counted after three upsets in one cycle
 =====  ===============  ===================================================
 
 Eleven of the rows from ``m40`` on were stopped by an assertion of the design.
