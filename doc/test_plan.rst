@@ -838,7 +838,8 @@ PRBS mode entered and left                             prbs
 First block after a core reset                         every test
 Event sent with the fine time                          hit_loss_12_fine,
                                                        fine_packer
-Hit with fine time 0 or 255 sent                       hit_loss_12_fine
+Hit with fine time 0 or 255 sent                       hit_loss_12_fine,
+                                                       fine_draw
 Event built with the gate                              lane_efficiency_gate,
                                                        fine_gate_edges
 Hit on an edge of the gate                             fine_gate_edges
@@ -1428,15 +1429,15 @@ clear. The BCR repair count is taken when SCRUBBED reads 2 after an upset
 injected in the cycle of a BCR strobe.
 
 The single_error, link_error, link_error_data, group_empty, flist_error,
-flist_phantom, scrub, counter_saturate, fine_gate_saturate and mixed tests
-write into the design through the hierarchical paths of
-``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD``, ``TGR_LATENCY_COPY0``, in scrub
-``TGR_ACTIVE_LATENCY_COPY1`` and ``TGR_ACTIVE_WINDOW_COPY2``, in
-counter_saturate ``TGR_COUNTER`` and in fine_gate_saturate
-``TGR_GATED_HITS``).
-link_error_data and group_empty also read link words through
-``TGR_LINK_WORD`` to confirm, before the fault, that the word points at the
-next entry, and counter_saturate reads every preloaded counter back over
+flist_phantom, scrub, counter_saturate, fine_gate_saturate, fine_truncated,
+fine_truncated_readable and mixed tests write into the design through the
+hierarchical paths of ``dv/tb/tb_paths.svh`` (``TGR_LINK_WORD``,
+``TGR_LATENCY_COPY0``, in scrub ``TGR_ACTIVE_LATENCY_COPY1`` and
+``TGR_ACTIVE_WINDOW_COPY2``, in counter_saturate ``TGR_COUNTER`` and in
+fine_gate_saturate ``TGR_GATED_HITS``).
+link_error_data, fine_truncated, fine_truncated_readable and group_empty also
+read link words through ``TGR_LINK_WORD`` to confirm, before the fault, that
+the word points at the next entry, and counter_saturate reads every preloaded counter back over
 APB. The steering assertion and the free-count count of
 group_empty read ``TGR_FREE_COUNT``, ``TGR_STEER_PUSH``, ``TGR_STREAM_RECORDS`` and
 ``TGR_STREAM_ITEMS``. The netlist build has none of these paths. It leaves
@@ -1528,6 +1529,13 @@ fine_overlap                overlapping triggers that keep a record in one
                             event and gate it in the other
 fine_truncated              an uncorrectable link under the gate: the gate
                             applies to the readable prefix
+fine_truncated_readable     a gated trigger and, one strobe later, a
+                            calibration trigger on a BCR that activates SEND
+                            alone, both over one crossing with broken links:
+                            the gated event sends exactly the hits of the
+                            readable part that the ungated event shows inside
+                            its gate, GATED_HITS counts the others and
+                            TRUNCATED reads 2
 fine_core_reset             a core reset in mid-traffic with changed
                             programmed settings, which it activates, and an
                             APB access and a record in the first cycle after
@@ -1537,7 +1545,8 @@ fine_apb_reset              a register-file reset in mid-traffic: programmed
                             cycle after
 fine_range                  out-of-range and partial-strobe writes answer
                             ``o_pslverr`` and change nothing, edge values are
-                            taken
+                            taken, and the reset values and the limits match
+                            the numbers of the register table
 fine_gate_dense             gates of 1 to 16 hit times at the start and the
                             end of a crossing and across a boundary, WINDOW 4,
                             40 records in every crossing over all eight ports,
@@ -1575,6 +1584,11 @@ fine_gate_saturate          GATED_HITS preloaded through ``TGR_GATED_HITS``
                             each event, and after COUNTER_CLEAR one more
                             event is counted from 0 exactly as the model
                             counts it
+fine_draw                   random traffic with SEND set at one trigger per
+                            24 crossings: every fine time from 0 to 255
+                            received, 0 and 255 each within 25 % of the share
+                            that the matrix draws and every sixteenth of the
+                            crossing within 20 % of its share
 hit_loss_12_fine,           the hit-loss runs with SEND set, three seeds each
 hit_loss_20_fine
 lane_efficiency_gate        lane_efficiency_op with SEND and GATE set, gate of
@@ -1587,6 +1601,11 @@ latency_target_500_fine     set, three seeds each
 
 Traffic cannot reach 2^32 - 1 in a simulation, so fine_gate_saturate
 writes its preload into GATED_HITS through ``TGR_GATED_HITS``.
+
+In fine_truncated_readable two walks meet the same broken link words. The
+specification does not say how UNCORRECTABLE and LEAKED count a second walk
+of one list, so the test reports both counters and does not check them.
+fine_truncated checks them for a single walk.
 
 The unit benches add ``walk_gate`` (the gate of every walk against the
 bench's own rule, including the gates of F1), ``enc_long`` (the longest code

@@ -1310,6 +1310,45 @@
     end
   endtask
 
+  // Reset values and range limits written out as numbers
+  // The other checks take the limits from the package that the design
+  // shares, so they would pass with a wrong limit in it. These use the
+  // numbers of the register table and end at the reset values.
+  task automatic fine_range_numbers();
+    /* verilator no_inline_task */
+    read_expect(REG_FINE_CTRL, 0, 32'd0);
+    read_expect(REG_GATE_START, 0, 32'd0);
+    read_expect(REG_GATE_LENGTH, 0, 32'd1024);
+    read_expect(REG_GATED_HITS, 0, 32'd0);
+
+    // Check GATE_START from 0 to 1,023
+    fine_write(REG_GATE_START, 32'd1024, 4'hF, 1);
+    read_expect(REG_GATE_START, 0, 32'd0);
+    fine_write(REG_GATE_START, 32'd1023, 4'hF, 0);
+    read_expect(REG_GATE_START, 0, 32'd1023);
+    fine_write(REG_GATE_START, 32'd1024, 4'hF, 1);
+    read_expect(REG_GATE_START, 0, 32'd1023);
+
+    // Check GATE_LENGTH from 1 to 1,024
+    fine_write(REG_GATE_LENGTH, 32'd1025, 4'hF, 1);
+    read_expect(REG_GATE_LENGTH, 0, 32'd1024);
+    fine_write(REG_GATE_LENGTH, 32'd1, 4'hF, 0);
+    read_expect(REG_GATE_LENGTH, 0, 32'd1);
+    fine_write(REG_GATE_LENGTH, 32'd0, 4'hF, 1);
+    read_expect(REG_GATE_LENGTH, 0, 32'd1);
+    fine_write(REG_GATE_LENGTH, 32'd1024, 4'hF, 0);
+    read_expect(REG_GATE_LENGTH, 0, 32'd1024);
+
+    // Refuse FINE_CTRL bits above bit 1, then restore the reset values
+    fine_write(REG_FINE_CTRL, 32'd3, 4'hF, 0);
+    fine_write(REG_FINE_CTRL, 32'd4, 4'hF, 1);
+    read_expect(REG_FINE_CTRL, 0, 32'd3);
+    fine_write(REG_FINE_CTRL, 32'd0, 4'hF, 0);
+    fine_write(REG_GATE_START, 32'd0, 4'hF, 0);
+    read_expect(REG_FINE_CTRL, 0, 32'd0);
+    read_expect(REG_GATE_START, 0, 32'd0);
+  endtask
+
   // Out-of-range and partial writes, and the edge values
   task automatic test_fine_range();
     /* verilator no_inline_task */
@@ -1317,6 +1356,10 @@
     int times[$];
     fine_cfg_t cfg;
     fine_start(LATENCY, 4);
+
+    // Compare the reset values and range limits with the register table
+    info("reset values and range limits as numbers");
+    fine_range_numbers();
 
     // Refuse every bad write at the reset values
     info("out-of-range and partial writes at the reset values");
@@ -1374,6 +1417,318 @@
     drain_events();
     fine_check_flags();
     fine_check_gated("after every round");
+    check_counters();
+  endtask
+
+  // Fine times of the random matrix as received on the lane
+  // Every hit of these events is compared with its record, so the counts
+  // are those that the matrix drew. Apart from the ends, which one record
+  // in FINE_EDGE_EVERY takes, every value of a crossing is drawn alike.
+  task automatic test_fine_draw();
+    /* verilator no_inline_task */
+    localparam int LATENCY = 20;
+    localparam int WINDOW = 4;
+    localparam int SLICES = 16;
+    localparam int SLICE_VALUES = (FINE_MAX + 1) / SLICES;
+    localparam real SLICE_TOLERANCE = 0.2;
+    localparam real EDGE_TOLERANCE = 0.25;
+    longint unsigned counts[FINE_MAX + 1];
+    longint unsigned slices[SLICES];
+    longint unsigned total;
+    longint unsigned served;
+    real value_share;
+    real edge_share;
+    real expected;
+    int values_seen;
+    tb_lane_event seen;
+    foreach (counts[i]) counts[i] = 0;
+    foreach (slices[i]) slices[i] = 0;
+    scoreboard_h.keep_events = 1;
+    fine_settings.send = 1;
+    start_up(LATENCY, WINDOW);
+
+    // Run random traffic at the trigger rate specified for SEND without a gate
+    u_fast_cmd.period = trig_spacing;
+    run_crossings(crossings);
+    drain_events();
+
+    // Count the fine times of the hits received
+    total  = 0;
+    served = 0;
+    foreach (scoreboard_h.event_log[e]) begin
+      seen = scoreboard_h.event_log[e];
+      if (seen.skipped) continue;
+      served++;
+      check(seen.send, $sformatf("event L1ID %0d sent without the fine time", seen.l1id));
+      foreach (seen.hits[h]) begin
+        counts[fine_key_fine(seen.hits[h])]++;
+        total++;
+      end
+    end
+    foreach (counts[v]) slices[v/SLICE_VALUES] += counts[v];
+    info($sformatf(
+         "%0d hits in %0d served events, %0d at fine time 0 and %0d at %0d",
+         total,
+         served,
+         counts[0],
+         counts[FINE_MAX],
+         FINE_MAX
+         ));
+    check(total >= 4000, $sformatf("only %0d hits received", total));
+
+    // Work out the shares that the matrix draws
+    value_share = (1.0 - 1.0 / real'(FINE_EDGE_EVERY)) / real'(FINE_MAX + 1);
+    edge_share  = 0.5 / real'(FINE_EDGE_EVERY) + value_share;
+
+    // Check both ends, each at its own share
+    expected = edge_share * real'(total);
+    check(real'(counts[0]) >= expected * (1.0 - EDGE_TOLERANCE) &&
+              real'(counts[0]) <= expected * (1.0 + EDGE_TOLERANCE), $sformatf(
+          "%0d hits at fine time 0, expected about %.0f", counts[0], expected));
+    check(real'(counts[FINE_MAX]) >= expected * (1.0 - EDGE_TOLERANCE) &&
+              real'(counts[FINE_MAX]) <= expected * (1.0 + EDGE_TOLERANCE), $sformatf(
+          "%0d hits at fine time %0d, expected about %.0f", counts[FINE_MAX], FINE_MAX, expected));
+
+    // Check every value and every sixteenth of the crossing
+    values_seen = 0;
+    foreach (counts[v]) if (counts[v] > 0) values_seen++;
+    check(values_seen == FINE_MAX + 1, $sformatf(
+          "%0d of the %0d fine times received", values_seen, FINE_MAX + 1));
+    for (int slice = 0; slice < SLICES; slice++) begin
+      expected = value_share * real'(SLICE_VALUES) * real'(total);
+      if (slice == 0 || slice == SLICES - 1) expected += 0.5 / real'(FINE_EDGE_EVERY) * real'(total);
+      info($sformatf(
+           "fine times %0d to %0d: %0d hits, expected about %.0f",
+           slice * SLICE_VALUES,
+           (slice + 1) * SLICE_VALUES - 1,
+           slices[slice],
+           expected
+           ));
+      check(real'(slices[slice]) >= expected * (1.0 - SLICE_TOLERANCE) &&
+                real'(slices[slice]) <= expected * (1.0 + SLICE_TOLERANCE), $sformatf(
+            "%0d hits at fine times %0d to %0d, expected about %.0f",
+            slices[slice],
+            slice * SLICE_VALUES,
+            (slice + 1) * SLICE_VALUES - 1,
+            expected
+            ));
+    end
+    check_fine_seen();
+    check_counters();
+  endtask
+
+  // A truncated gated event against the readable part sent whole
+  // A calibration trigger fires on the BCR strobe that follows the gated
+  // trigger and takes SEND alone, which that BCR activates. Its walk meets
+  // the same broken link words, so it sends the whole readable part of the
+  // crossing, and the gated event must send exactly the hits of that part
+  // inside its gate and count the others.
+  task automatic test_fine_truncated_readable();
+    /* verilator no_inline_task */
+    localparam int LATENCY = 40;
+    localparam int WINDOW = 2;
+    localparam int RECORDS = 40;
+    localparam int BAD_WORD = 1;
+    localparam int READABLE = 2 * NUM_GROUPS;
+    localparam int CAL_DELAY = 2;
+    localparam logic [TAG_W-1:0] GATED_TAG = 5'd1;
+    localparam logic [TAG_W-1:0] CAL_EVENT_TAG = 5'd30;
+    fine_cfg_t gated_cfg;
+    fine_cfg_t open_cfg;
+    longint unsigned mark;
+    longint unsigned base;
+    int pointer;
+    int fine_time;
+    int found;
+    int kept_expected;
+    int gated_expected;
+    longint gated;
+    longint leaked;
+    longint truncated;
+    longint uncorrectable;
+    bit readable[int];
+    bit kept[int];
+    hit_key_t key;
+    rec_t rec;
+    string text;
+    tb_lane_event gated_event;
+    tb_lane_event open_event;
+    allow_truncation = 1;
+    allow_entry_loss = 1;
+
+    // The crossing is the last of the gated window and the first of the
+    // calibration window, so the gate from 128 to 383 keeps fine times
+    // below 128 of it in the first event.
+    gated_cfg = fine_cfg(1, 1, 128, 256);
+    open_cfg  = fine_cfg(1, 0, 0, 1024);
+    fine_start(LATENCY, WINDOW);
+    fine_script_start();
+    apb_write(REG_CAL_DELAY, CAL_DELAY);
+    apb_write(REG_CAL_TAG, 32'(CAL_EVENT_TAG));
+    fine_activate(gated_cfg, mark);
+    run_crossings(4);
+
+    // Store one crossing of 40 records, half of them on each side of the gate
+    u_fast_cmd.wait_strobes(1);
+    base = u_fast_cmd.strobes;
+    for (int i = 0; i < RECORDS; i++) begin
+      fine_time = i % 2 == 0 ? int'(urange(0, 127)) : int'(urange(128, 255));
+      fine_offer(mark, int'(base - mark), fine_time);
+    end
+    run_crossings(5);
+
+    // Turn word 1 of every sublist into a pointer to itself
+`ifdef TGR_LINK_PATH_PLACEHOLDER
+    check(0, "link word path not set, the fault cannot be injected");
+`endif
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      pointer = link_pointer(read_link_word(group, BAD_WORD));
+      check(pointer == BAD_WORD + 1, $sformatf(
+            "group %0d sublist word %0d points at %0d before the fault, expected %0d",
+            group,
+            BAD_WORD,
+            pointer,
+            BAD_WORD + 1
+            ));
+      flip_link_word(group, BAD_WORD, POINTER_BITS);
+    end
+    info($sformatf("%0d records, sublists broken at word %0d", RECORDS, BAD_WORD));
+
+    // Send the gated trigger, then a BCR with the calibration trigger on its strobe
+    fine_program(open_cfg);
+    send_at(base, LATENCY - CAL_DELAY + 1, FC_CAL);
+    send_at(base, LATENCY, FC_TRIG, GATED_TAG);
+    send_at(base, LATENCY + 1, FC_BCR);
+    info($sformatf(
+         "TRIG with %s, then the calibration trigger on a BCR activating %s",
+         fine_cfg_text(gated_cfg),
+         fine_cfg_text(open_cfg)
+         ));
+    wait_events(100);
+    repeat (COUNTER_LAG + 4) @(negedge clk);
+    read_counter(REG_GATED_HITS, gated);
+    read_counter(REG_LEAKED, leaked);
+    read_counter(REG_TRUNCATED, truncated);
+    read_counter(REG_UNCORRECTABLE, uncorrectable);
+    info($sformatf(
+         "GATED_HITS %0d, TRUNCATED %0d, LEAKED %0d, UNCORRECTABLE %0d (the last two not checked)",
+         gated,
+         truncated,
+         leaked,
+         uncorrectable
+         ));
+
+    check(scoreboard_h.event_log.size() == fine_script_from + 2, $sformatf(
+          "%0d events after two triggers", scoreboard_h.event_log.size() - fine_script_from));
+    if (scoreboard_h.event_log.size() >= fine_script_from + 2) begin
+      gated_event = scoreboard_h.event_log[fine_script_from];
+      open_event  = scoreboard_h.event_log[fine_script_from+1];
+      check(gated_event.tag == GATED_TAG && open_event.tag == CAL_EVENT_TAG, $sformatf(
+            "events of tags %0d and %0d, expected %0d and then %0d",
+            gated_event.tag,
+            open_event.tag,
+            GATED_TAG,
+            CAL_EVENT_TAG
+            ));
+      check(!gated_event.skipped && gated_event.truncated && gated_event.send && gated_event.gate,
+            $sformatf(
+            "gated event skipped %0d truncated %0d SEND %0d GATE %0d, expected served, truncated, SEND 1 GATE 1",
+            gated_event.skipped,
+            gated_event.truncated,
+            gated_event.send,
+            gated_event.gate
+            ));
+      check(!open_event.skipped && open_event.truncated && open_event.send && !open_event.gate,
+            $sformatf(
+            "calibration event skipped %0d truncated %0d SEND %0d GATE %0d, expected served, truncated, SEND 1 GATE 0",
+            open_event.skipped,
+            open_event.truncated,
+            open_event.send,
+            open_event.gate
+            ));
+      check(open_event.hit_count == READABLE, $sformatf(
+            "calibration event sends %0d hits, the readable part holds %0d",
+            open_event.hit_count,
+            READABLE
+            ));
+
+      // Take the readable part from the event without a gate
+      kept_expected  = 0;
+      gated_expected = 0;
+      foreach (open_event.hits[h]) begin
+        key   = open_event.hits[h];
+        text  = key_text(key);
+        found = -1;
+        foreach (fine_records[i]) begin
+          if (fine_records[i].rec.addr == fine_key_addr(key)) found = i;
+        end
+        check(found >= 0 && !readable.exists(found), $sformatf(
+              "calibration event sends a hit never offered or twice: %s", text));
+        if (found < 0 || readable.exists(found)) continue;
+        rec = fine_records[found].rec;
+        readable[found] = 1;
+        check(fine_key_offset(key) == 0 && fine_key_fine(key) == rec.fine &&
+                  fine_key_pixels(key) == {rec.hitmap, hit_tot(rec)}, $sformatf(
+              "calibration event sends %s, expected offset 0, fine time %0d, map %02h",
+              text,
+              rec.fine,
+              rec.hitmap
+              ));
+        if (fine_kept(gated_cfg, 256 + int'(rec.fine))) begin
+          kept[found] = 1;
+          kept_expected++;
+        end else begin
+          gated_expected++;
+        end
+      end
+      info($sformatf(
+           "readable part: %0d hits, %0d inside the gate of the first event", readable.num(),
+           kept_expected));
+      check(kept_expected > 0 && gated_expected > 0, $sformatf(
+            "readable part has %0d hits inside the gate and %0d outside, both sides needed",
+            kept_expected,
+            gated_expected
+            ));
+
+      // Match the gated event with the readable hits inside its gate
+      check(gated_event.hit_count == kept_expected, $sformatf(
+            "gated event sends %0d hits, %0d of the readable part lie inside its gate",
+            gated_event.hit_count,
+            kept_expected
+            ));
+      foreach (gated_event.hits[h]) begin
+        key   = gated_event.hits[h];
+        text  = key_text(key);
+        found = -1;
+        foreach (fine_records[i]) begin
+          if (fine_records[i].rec.addr == fine_key_addr(key)) found = i;
+        end
+        check(found >= 0 && kept.exists(found), $sformatf(
+              "gated event sends a hit outside its gate, outside the readable part or twice: %s",
+              text));
+        if (found < 0 || !kept.exists(found)) continue;
+        kept.delete(found);
+        rec = fine_records[found].rec;
+        check(fine_key_offset(key) == 1 && fine_key_fine(key) == rec.fine &&
+                  fine_key_pixels(key) == {rec.hitmap, hit_tot(rec)}, $sformatf(
+              "gated event sends %s, expected offset 1, fine time %0d, map %02h",
+              text,
+              rec.fine,
+              rec.hitmap
+              ));
+      end
+      check(kept.num() == 0, $sformatf(
+            "gated event misses %0d readable hits inside its gate", kept.num()));
+      check(gated == longint'(gated_expected), $sformatf(
+            "GATED_HITS reads %0d, the readable part holds %0d hits outside the gate",
+            gated,
+            gated_expected
+            ));
+    end
+    check(truncated == 2, $sformatf("TRUNCATED reads %0d, expected 2", truncated));
+    run_crossings(10);
+    drain_events();
+    fine_check_flags();
     check_counters();
   endtask
 

@@ -2882,6 +2882,12 @@ module tb_top;
       "fine_gate_alternate": hits_mean = 0;
       "fine_gate_clear": hits_mean = 0;
       "fine_gate_saturate": hits_mean = 0;
+      "fine_draw": begin
+        trig_spacing = 24;
+        drain = 16;
+        crossings = 5000;
+      end
+      "fine_truncated_readable": hits_mean = 0;
       default: ;
     endcase
   endfunction
@@ -2971,6 +2977,8 @@ module tb_top;
       "fine_gate_alternate": test_fine_gate_alternate();
       "fine_gate_clear": test_fine_gate_clear();
       "fine_gate_saturate": test_fine_gate_saturate();
+      "fine_draw": test_fine_draw();
+      "fine_truncated_readable": test_fine_truncated_readable();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
