@@ -1602,9 +1602,13 @@ latency_target_500_fine     set, three seeds each
 Traffic cannot reach 2^32 - 1 in a simulation, so fine_gate_saturate
 writes its preload into GATED_HITS through ``TGR_GATED_HITS``.
 
-In fine_truncated_readable two walks meet the same broken link words. The
-specification does not say how UNCORRECTABLE and LEAKED count a second walk
-of one list, so the test reports both counters and does not check them.
+In fine_truncated_readable two walks meet the same broken link words. Which
+records form the readable part depends on the steering of records to groups,
+which the specification leaves open, so the test takes that set from the
+ungated event. Each of its hits is still checked against the offered
+records, and its hit count against the two readable entries of every group.
+The specification does not say how UNCORRECTABLE and LEAKED count a second
+walk of one list, so the test reports both counters and does not check them.
 fine_truncated checks them for a single walk.
 
 The unit benches add ``walk_gate`` (the gate of every walk against the
