@@ -159,6 +159,7 @@ module tb_matrix
 
   // Offer the head of each queue once released
   always @(negedge i_clk) begin
+    logic [63:0] noise;
     for (int p = 0; p < NUM_PORTS; p++) begin
       offering_directed[p] = directed[p].size() > 0 && !(o_valid[p] && !offering_directed[p]);
       if (offering_directed[p]) begin
@@ -168,8 +169,12 @@ module tb_matrix
         o_valid[p]  <= 1'b1;
         o_record[p] <= queue[p][0].rec;
       end else begin
+        // Fill the bits above the draw from its low bits
+        // Idle ports take one draw each, as in release 1.1, and every bit of
+        // the record still changes.
+        noise = draw_long_word();
         o_valid[p]  <= 1'b0;
-        o_record[p] <= rec_t'({draw_word(), draw_word()});
+        o_record[p] <= rec_t'({noise, noise});
       end
     end
   end

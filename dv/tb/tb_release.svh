@@ -78,8 +78,8 @@
     rst_n = 0;
     rec.addr = ADDR_W'(urange(0, REGIONS - 1));
     rec.hitmap = PIXELS'(urange(1, 255));
-    rec.tot = draw_word();
-    rec.stamp = BCID_W'($urandom);
+    // Take the ToT and the stamp from one draw, as release 1.1 did
+    {rec.tot, rec.stamp} = (PIXELS * TOT_W + BCID_W)'(draw_long_word());
     u_matrix.directed[int'(rec.addr)/REGIONS_PER_PORT].push_back(rec);
     repeat (CROSSING_CYCLES * crossings_low - 2) @(negedge clk);
     void'(u_fast_cmd.push(cmd, tag));
