@@ -80,17 +80,13 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 `N passed, N failed`. `make regress SEEDS=N` runs the `mixed` random test,
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
-`make formal` and `make coverage`. On release 1.1, `make test` gave 149
-passed, 0 failed and 2 known. The last `.ci/run` in a fresh clone with an
-empty `HOME` was made before the four tests of the register-file reset and
-the input stage were added: it passed in 1,614 s on eight cores with
-`TGR_BUILD_JOBS=4`, with `make mutants` at 38 of 38 (37 killed, 1 proved
-equivalent) and `make formal` at 20 of 20. On the present tree with the fine time, `.ci/run`
-in a fresh clone with an empty `HOME` passed in about 38 minutes on eight
-cores with `TGR_BUILD_JOBS=4`, while a layout ran beside it: `make test`
-gave 188 passed, 0 failed and 6 known, `make mutants` 51 of 51 (49 killed,
-2 proved equivalent), `make formal` 20 of 20 and `make coverage` 99.0 % of
-lines and 99.5 % of branches with every cover point hit.
+`make formal` and `make coverage`. On release 2.0, `make test` gave 201
+passed, 0 failed and 2 known. `.ci/run` in a fresh clone of this tree with
+an empty `HOME` passed in 3,555 s on eight cores with `TGR_BUILD_JOBS=4`,
+while layouts ran beside it: `make test` gave 201 passed, 0 failed and 2
+known, `make mutants` 55 of 55 (53 killed, 2 proved equivalent),
+`make formal` 20 of 20 and `make coverage` 99.0 % of lines and 99.5 % of
+branches with every cover point hit.
 
 `make test` and `make regress` compile the C++ of each testbench on every
 core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. They build in
@@ -108,7 +104,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
-| `make mutants` | 51 planted one-line faults, each against its test | yes |
+| `make mutants` | 55 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
@@ -122,13 +118,41 @@ bitwuzla and yices on `PATH`, and for `make synth` the OpenROAD flow scripts in
 
 ## Release status
 
-This tree holds release 1.1 and the RTL, specification and tests of the
-fine time and time gate of release 2.0 (see Fine time and time gate below).
-Release 2.0 is not yet named, because its layouts, synthesis and gate-level
-runs are not complete (see Known issues). Release 1.1 contains the instance `tgr_top` and the
-chip-level readout core `tgr_quad` with its companion block `tgr_agg`, which
-sends the frames of four instances over one, two or four bonded lanes.
-Against release 1.0 of the instance, release 1.1 brings these changes:
+This tree holds release 1.1 and the whole of release 2.0 in RTL,
+specification, tests, proofs and mutants: the instance `tgr_top` with the
+per-hit fine time and the time gate (see Fine time and time gate below), and
+the chip-level readout core `tgr_quad` with its companion block `tgr_agg`,
+which sends the frames of four instances over one, two or four bonded lanes.
+Release 2.0 is not yet named, because the port reports of four units of
+`tgr_top` (`tgr_alloc`, `tgr_bucket`, `tgr_ingress` and `tgr_walk`) were
+made from an earlier `rtl/tgr_pkg.sv`, so `make -C syn boundary` does not
+yet pass (see Known issues). Against release 1.1, release 2.0 brings these
+changes:
+
+- The fine time of every record, stored with its hit and sent in the hit
+  code on request, and the time gate with its counter GATED_HITS. The
+  record on every column-group port is 70 bits wide.
+- Gated hits are dropped in the walk engines before the hits of the four
+  groups are merged, and each gives back its credit there, so a gated event
+  is not held up by its gated hits.
+- SCRUBBED counts every repaired copy. In release 1.1 the active LATENCY and
+  WINDOW of `tgr_trig` shared one repair pulse, so two of them repaired in
+  the same cycle were counted once.
+
+With every fine-time setting at its reset value, the instance of release 2.0
+sends the lane of release 1.1. For `hit_loss_12` on seed 15 the testbench
+offers the same records on both releases, and the 400,143 blocks of the lane
+are equal bit for bit, compared from the `+port_dump` files of this tree and
+of release 1.1 with the same dump modules added. In `lane_efficiency_op` on
+seed 28 every event, idle and monitor block is equal. Its readback frames
+differ only in the register they read, because the testbench draws that
+register from a list that now holds the fine-time registers too. The
+records are the same on both releases only because Verilator folds a
+concatenation of two `$urandom` calls into one 64-bit draw, which the
+testbench of this release keeps. A simulator that drew them apart would
+shift every seed without failing a test.
+
+Release 1.1 had brought these changes against release 1.0 of the instance:
 
 - A counting fix. Release 1.0 dropped a record that was judged late and
   taken in the last cycle before a core reset (`i_rst_n`) without a count in
@@ -139,28 +163,31 @@ Against release 1.0 of the instance, release 1.1 brings these changes:
 - A reordered port arbiter. With the fix, the first layout of `tgr_ingress`
   missed setup by 44.2 ps on the path from the free counts through the
   arbiter to the steer registers. `tgr_rr_multi` now orders the requests
-  before the free counts arrive, and `tgr_ingress` closes with +290.0 ps.
+  before the free counts arrive, and `tgr_ingress` closed with +290.0 ps.
 - The raw lane mode of the instance and the bonded shared lanes of
   `tgr_quad` (see Bonded shared lanes below).
 - The specification states which service frames survive a register-file
   reset, at the ports of `tgr_top` and of `tgr_quad`, and the reference
   models check it.
 
-Every feature of release 1.1 is in the RTL and exercised at the top level,
+Every feature of release 2.0 is in the RTL and exercised at the top level,
 and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
 tests and says where a check is made only in a unit test. The known issues
 below hold no data corruption and no hang. The ten units of `tgr_top` and
-the six units of `tgr_agg` close with `make pnr`. Nine units of `tgr_top`
-were laid out on the RTL of release 1.0, which release 1.1 leaves
-unchanged, because only `tgr_ingress` and its arbiter primitive changed
-since. `tgr_ingress` and the units of `tgr_agg` were laid out on the RTL of
-release 1.1. `make -C syn boundary` checks the 147 chains between the units
-from the committed port reports (92 in `tgr_top`, 55 in `tgr_quad`), and all
-of them fit. Every unit port is timed from the clock at a reference flop of
-the unit, and the top-level clock tree must balance these flops within 50 ps
-(see Constraints in [doc/implementation.rst](doc/implementation.rst)). The
-figures below were measured on the RTL of release 1.1, except where a row
-names release 1.0.
+the six units of `tgr_agg` close with `make pnr`. `tgr_trig`, `tgr_csr`,
+`tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` were laid out on this
+tree, `tgr_alloc`, `tgr_walk` and `tgr_ingress` on the RTL of release 2.0
+before the package change for the SCRUBBED count, `tgr_bucket` on the RTL of
+release 1.0, and the units of `tgr_agg` on that of release 1.1, which
+release 2.0 leaves unchanged. `make -C syn boundary` checks the 147 chains
+between the units from the committed port reports (92 in `tgr_top`, 55 in
+`tgr_quad`). On this tree it reads 12 of the 16 reports and checks 85
+chains, and all 85 fit, the tightest by +286.5 ps. The other 62 chains touch
+one of the four older reports and fail on it. Every unit port is timed from the clock at a reference flop of the unit,
+and the top-level clock tree must balance these flops within 50 ps (see
+Constraints in [doc/implementation.rst](doc/implementation.rst)). The
+figures below were measured on the RTL of release 2.0, except where a row
+names an earlier release.
 
 ## Measured results
 
@@ -174,14 +201,14 @@ names release 1.0.
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
-| Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.16 % to 0.36 % per group on free-list entries and at most 0.03 % on fresh entries, 0.13 % to 0.51 % on free-list entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
-| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines, 99.5 % branch arms on the RTL with the fine time (98.9 % on release 1.1) | `make coverage` |
-| Mutants | every one killed or proved equivalent | 49 of 51 killed (rows m40 to m52 on the lines changed for the fine time among them) and 2 proved equivalent by eqy, none waived | `make mutants` |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+440.9 ps after gate sizing), 176,969 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, `tgr_ingress` on the RTL of release 1.1 (+290.0 ps, +18.8 ps, 771, 27.4 ps) and the other nine on the RTL of release 1.0: `tgr_alloc` (+159.2 ps, +11.9 ps, 3,693, 129.6 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps), `tgr_trig` (+400.0 ps, +15.8 ps, 81, 21.4 ps), `tgr_walk` (+543.5 ps, +14.5 ps, 302, 23.2 ps), `tgr_evb` (+560.0 ps, +17.8 ps, 183, 16.8 ps), `tgr_enc` (+878.9 ps, +20.6 ps, 100, 15.4 ps), `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) and `tgr_csr` (+407.5 ps, +19.4 ps, 57, 14.9 ps) close with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
-| Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 1.1, on seeds 1, 2 and 3 (3,756, 3,763 and 3,735 checks, build 1,003 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Chains between the units of `tgr_top` | every chain checked and fits | On the committed reports, 92 of 92 fit, the tightest (`tgr_ingress.o_stream_item` into `tgr_alloc`) by +78.7 ps and the prefetch request into `tgr_bucket` by +604.7 ps | `make -C syn boundary` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on the RTL of release 1.1 with the reference model before the service-frame rule of the register-file reset, seeds 1 to 10 with it, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.20 % to 0.40 % per group on free-list entries and at most 0.07 % on fresh entries, 0.12 % to 0.49 % on free-list entries and at most 0.10 % on fresh entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
+| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,704 of 2,732), 99.5 % branch arms (870 of 874), every one of the 42 cover points hit | `make coverage` |
+| Mutants | every one killed or proved equivalent | 53 of 55 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived | `make mutants` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+442.1 ps after gate sizing), 189,155 cells, 128 macros | `make synth` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). On this tree: `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps). On the RTL of release 2.0 before the package change for the SCRUBBED count: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps) and `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps). On the RTL of release 1.0: `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 2.0, on seeds 1, 2 and 3 (4,211, 4,191 and 4,210 checks, build 1,156 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | 85 of the 147 chains checked on this tree, and all 85 fit, the tightest (a core reset of an instance through the valid of `tgr_lane` into the input stage of `tgr_agg`) by +286.5 ps. The other 62 touch a report of `tgr_alloc`, `tgr_bucket`, `tgr_ingress` or `tgr_walk` made from an earlier package and fail on it (see Known issues). On release 1.1 all 147 fit | `make -C syn boundary` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, and on the RTL of this tree with the testbench before the draws of release 1.1 were restored, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
 including the induction invariants at 12. `make formal-deep` reaches the
@@ -268,12 +295,12 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 63 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
 | Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
-| Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass | `make regress-quad SEEDS=100` |
+| Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass on this tree | `make regress-quad SEEDS=100` |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
-| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+418.6 ps after gate sizing), 768,991 cells, 512 macros | `make synth SYNTH_TOP=tgr_quad` |
+| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+376.2 ps after gate sizing), 822,976 cells, 512 macros, TMR check passed | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,620 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
-| Synthesized netlist of `tgr_quad` in a chip test | passes | `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (232,762, 255,491, 240,020 and 251,295 checks, build 247 to 286 s), and `quad_bonded_n4` on seed 104 (303,294 checks) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
-| Whole netlist of `tgr_quad` started from X | every control output known after reset | `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 768,991 cells (compile 119 s, run 90 s, 7.7 GB) | `make -C syn gl-quad` |
+| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 1.1, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (232,762, 255,491, 240,020 and 251,295 checks, build 247 to 286 s), and `quad_bonded_n4` on seed 104 (303,294 checks) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
+| Whole netlist of `tgr_quad` started from X | every control output known after reset | On release 1.1, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 768,991 cells (compile 119 s, run 90 s, 7.7 GB) | `make -C syn gl-quad` |
 
 ## Fine time and time gate
 
@@ -305,19 +332,18 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 
 | Figure | Requirement | Result | Measured by |
 |---|---|---|---|
-| Records lost with the fine time sent and no gate, 200,000 crossings, LATENCY 500, WINDOW 4, one trigger per 40 crossings | none at 12 hits per crossing; under 0.1 % at 20, every loss counted; on each of three seeds | 0 of 2,400,512, 2,396,852 and 2,399,250 records at 12, and 0 of 3,998,012, 3,999,532 and 3,999,587 at 20, no event truncated, every fine time compared | `make test` (`hit_loss_12_fine`, `hit_loss_20_fine` and their `_seed2` and `_seed3` runs) |
-| Lane efficiency with SEND and GATE set, GATE_START 256, GATE_LENGTH 512, 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, nothing skipped or lost, on each of three seeds | 97.58 %, 97.63 % and 97.58 % over 53,668, 51,316 and 51,276 blocks, no idle inside an event, none skipped or lost | `make test` (`lane_efficiency_gate` and its `_seed2` and `_seed3` runs) |
-| The fine time sent with no gate at one trigger per 24 crossings, 12 hits per crossing, LATENCY 500, WINDOW 4, monitor frames off, 50,000 crossings | nothing skipped or lost, on each of three seeds | none skipped or lost on any seed (2,046, 2,075 and 2,075 events) | `make test` (`lane_load_fine_24` and its `_seed2` and `_seed3` runs) |
+| Records lost with the fine time sent and no gate, 200,000 crossings, LATENCY 500, WINDOW 4, one trigger per 40 crossings | none at 12 hits per crossing; under 0.1 % at 20, every loss counted; on each of three seeds | 0 of 2,401,192, 2,397,648 and 2,401,650 records at 12, and 0 of 3,999,304, 4,001,454 and 4,000,324 at 20, no event truncated, every fine time compared | `make test` (`hit_loss_12_fine`, `hit_loss_20_fine` and their `_seed2` and `_seed3` runs) |
+| Lane efficiency with SEND and GATE set, GATE_START 256, GATE_LENGTH 512, 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, nothing skipped or lost, on each of three seeds | 97.55 %, 97.50 % and 97.53 % over 53,017, 53,106 and 51,112 blocks, no idle inside an event, none skipped or lost | `make test` (`lane_efficiency_gate` and its `_seed2` and `_seed3` runs) |
+| The fine time sent with no gate at one trigger per 24 crossings, 12 hits per crossing, LATENCY 500, WINDOW 4, monitor frames off, 50,000 crossings | nothing skipped or lost, on each of three seeds | none skipped or lost on any seed (2,103, 2,060 and 2,159 events) | `make test` (`lane_load_fine_24` and its `_seed2` and `_seed3` runs) |
 | Header latency on an idle instance with SEND and GATE set | within 120 cycles | 75 cycles worst at LATENCY 16 and 69 cycles at LATENCY 500, both at WINDOW 4 (57 cycles with the settings off) | `make test` (`latency_target_fine`, `latency_target_500_fine` and their extra seeds) |
-| Bonded load points with SEND and GATE set, GATE_START 256, GATE_LENGTH 512 | nothing skipped or lost, on each of three seeds | QUAD_GATE | `make test` (`quad_load_n1_gate`, `quad_load_n2_gate`, `quad_load_n4_gate` and their extra seeds) |
-| Routed units changed for the fine time, worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC | no negative slack, no router violation | `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_csr` (+421.2 ps, +15.3 ps, 91, 14.9 ps) and `tgr_walk` (+385.7 ps, +13.7 ps, 383, 25.4 ps) close with 0 router violations. `tgr_evb` closed (+547.1 ps, +20.6 ps, 184, 16.9 ps) on the RTL before the header hold of a gated event, and its committed port report is of that layout. `tgr_ingress`, `tgr_alloc` and `tgr_trig` are not laid out on this RTL (see Known issues) | `make pnr PNR_UNITS=...` |
+| Bonded load points with SEND and GATE set, GATE_START 256, GATE_LENGTH 512 | nothing skipped or lost, on each of three seeds | none skipped or lost and no record lost at every point on every seed, with 99.97 % to 99.99 % of the bonded slots carrying frame blocks while a frame waits at N = 1, 99.46 % to 99.54 % at N = 2 and 97.00 % to 97.19 % at N = 4 | `make test` (`quad_load_n1_gate`, `quad_load_n2_gate`, `quad_load_n4_gate` and their extra seeds) |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Release 2.0 closure runs not complete | On the RTL of the fine time, `tgr_enc`, `tgr_csr` and `tgr_walk` are laid out and close. `tgr_evb` was laid out before the header hold of a gated event and must be laid out again. `tgr_ingress`, `tgr_alloc` and `tgr_trig` are not laid out on it, so their committed port reports are those of release 1.1: the first layout of `tgr_trig` was stopped by the kernel for lack of memory during detailed routing while a second layout ran beside it. `make -C syn boundary`, `make synth` of `tgr_top` and `tgr_quad`, `make -C syn gl` and `gl-test` have not been run on this RTL, nor `make regress SEEDS=100` and `make regress-quad SEEDS=100` (the mixed test passed on its 14 listed seeds and on seeds 1 to 20 and 101 to 160 of an earlier state of this RTL). |
-| Bonded slot efficiency below 95 % at the gated N = 4 load point | `quad_load_n4_gate` and its two extra seeds skip and lose nothing, as the target of the gated load points asks, but only 92.3 % of the bonded slots carry frame blocks while a frame waits (93.7 % while another source holds a ready frame), against the 95 % of the `tgr_quad` targets. At N = 1 and 2 the gated points reach 99.9 % and 99.3 %. A gated frame of about 22 blocks starts cut-through at START_LEVEL and then runs dry, because the walk passes every hit, gated or not, through its merge at one hit a cycle, so an instance with half its hits gated makes about 0.4 blocks a cycle while four lanes take 0.67. Frames are not interleaved, so the other sources wait. Dropping gated hits before the merge would remove the limit. The three runs are listed as known. |
+| Port reports of four units are stale, so the boundary check fails | The fingerprint of every unit of `tgr_top` covers `rtl/tgr_pkg.sv`, which changed for the fine time and again for the SCRUBBED count. The committed reports of `tgr_alloc`, `tgr_walk` and `tgr_ingress` (laid out before the SCRUBBED count) and of `tgr_bucket` (laid out on release 1.0) were made from an earlier package, so `make -C syn boundary` refuses them and fails the 62 of its 147 chains that touch them. The new layouts of `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` on this tree gave port reports equal to their earlier ones except for the fingerprint line. Their own RTL files are those of their layouts, but only a new layout shows whether the package changes alter their netlists. These units must be laid out again on this tree, and then the boundary check run, before release 2.0 is named. |
+| Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. The test reports UNCORRECTABLE and LEAKED without checking them, because the specification does not say how a second read of the same cut list counts. After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
 | GATED_HITS is checked as a range when an event is cut | The specification does not say how many hits of an event cut by a core reset, a counter clear or a register-file reset are counted, or how many of a truncated event's records the gate saw. The testbench then checks GATED_HITS between bounds, and exactly in every other case. `fine_truncated` checks its own events exactly. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
