@@ -123,8 +123,8 @@ specification, tests, proofs and mutants: the instance `tgr_top` with the
 per-hit fine time and the time gate (see Fine time and time gate below), and
 the chip-level readout core `tgr_quad` with its companion block `tgr_agg`,
 which sends the frames of four instances over one, two or four bonded lanes.
-Release 2.0 is not yet named, because the port reports of three units of
-`tgr_top` (`tgr_alloc`, `tgr_bucket` and `tgr_walk`) were made from an
+Release 2.0 is not yet named, because the port reports of two units of
+`tgr_top` (`tgr_alloc` and `tgr_bucket`) were made from an
 earlier `rtl/tgr_pkg.sv`, so `make -C syn boundary` does not
 yet pass (see Known issues). Against release 1.1, release 2.0 brings these
 changes:
@@ -175,15 +175,15 @@ and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
 tests and says where a check is made only in a unit test. The known issues
 below hold no data corruption and no hang. The ten units of `tgr_top` and
 the six units of `tgr_agg` close with `make pnr`. `tgr_ingress`, `tgr_trig`,
-`tgr_csr`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` were laid out
-on this tree, `tgr_alloc` and `tgr_walk` on the RTL of release 2.0 before
+`tgr_walk`, `tgr_csr`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane`
+were laid out on this tree, `tgr_alloc` on the RTL of release 2.0 before
 the package change for the SCRUBBED count, `tgr_bucket` on the RTL of
 release 1.0, and the units of `tgr_agg` on that of release 1.1, which
 release 2.0 leaves unchanged. `make -C syn boundary` checks the 147 chains
 between the units from the committed port reports (92 in `tgr_top`, 55 in
-`tgr_quad`). On this tree it reads 13 of the 16 reports and checks 93
-chains, and all 93 fit, the tightest by +286.5 ps. The other 54 chains touch
-one of the three older reports and fail on it. Every unit port is timed from the clock at a reference flop of the unit,
+`tgr_quad`). On this tree it reads 14 of the 16 reports and checks 103
+chains, and all 103 fit, the tightest by +286.5 ps. The other 44 chains touch
+one of the two older reports and fail on it. Every unit port is timed from the clock at a reference flop of the unit,
 and the top-level clock tree must balance these flops within 50 ps (see
 Constraints in [doc/implementation.rst](doc/implementation.rst)). The
 figures below were measured on the RTL of release 2.0, except where a row
@@ -205,9 +205,9 @@ names an earlier release.
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,704 of 2,732), 99.5 % branch arms (870 of 874), every one of the 42 cover points hit | `make coverage` |
 | Mutants | every one killed or proved equivalent | 53 of 55 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+442.1 ps after gate sizing), 189,155 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). On this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps). On the RTL of release 2.0 before the package change for the SCRUBBED count: `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps) and `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps). On the RTL of release 1.0: `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). On this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps). On the RTL of release 2.0 before the package change for the SCRUBBED count: `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps). On the RTL of release 1.0: `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 2.0, on seeds 1, 2 and 3 (4,211, 4,191 and 4,210 checks, build 1,156 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | 93 of the 147 chains checked on this tree, and all 93 fit, the tightest (a core reset of an instance through the valid of `tgr_lane` into the input stage of `tgr_agg`) by +286.5 ps. The other 54 touch a report of `tgr_alloc`, `tgr_bucket` or `tgr_walk` made from an earlier package and fail on it (see Known issues). On release 1.1 all 147 fit | `make -C syn boundary` |
+| Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | 103 of the 147 chains checked on this tree, and all 103 fit, the tightest (a core reset of an instance through the valid of `tgr_lane` into the input stage of `tgr_agg`) by +286.5 ps. The other 44 touch a report of `tgr_alloc` or `tgr_bucket` made from an earlier package and fail on it (see Known issues). On release 1.1 all 147 fit | `make -C syn boundary` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, and on the RTL of this tree with the testbench before the draws of release 1.1 were restored, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
@@ -342,7 +342,7 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 
 | Issue | Reason |
 |---|---|
-| Port reports of three units are stale, so the boundary check fails | The fingerprint of every unit of `tgr_top` covers `rtl/tgr_pkg.sv`, which changed for the fine time and again for the SCRUBBED count. The committed reports of `tgr_alloc` and `tgr_walk` (laid out before the SCRUBBED count) and of `tgr_bucket` (laid out on release 1.0) were made from an earlier package, so `make -C syn boundary` refuses them and fails the 54 of its 147 chains that touch them. The new layouts of `tgr_ingress`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` on this tree gave port reports equal to their earlier ones except for the fingerprint line. Their own RTL files are those of their layouts, but only a new layout shows whether the package changes alter their netlists. These units must be laid out again on this tree, and then the boundary check run, before release 2.0 is named. |
+| Port reports of two units are stale, so the boundary check fails | The fingerprint of every unit of `tgr_top` covers `rtl/tgr_pkg.sv`, which changed for the fine time and again for the SCRUBBED count. The committed reports of `tgr_alloc` (laid out before the SCRUBBED count) and of `tgr_bucket` (laid out on release 1.0) were made from an earlier package, so `make -C syn boundary` refuses them and fails the 44 of its 147 chains that touch them. The new layouts of `tgr_ingress`, `tgr_walk`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` on this tree gave port reports equal to their earlier ones except for the fingerprint line. Their own RTL files are those of their layouts, but only a new layout shows whether the package changes alter their netlists. These units must be laid out again on this tree, and then the boundary check run, before release 2.0 is named. |
 | Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. The test reports UNCORRECTABLE and LEAKED without checking them, because the specification does not say how a second read of the same cut list counts. After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
 | GATED_HITS is checked as a range when an event is cut | The specification does not say how many hits of an event cut by a core reset, a counter clear or a register-file reset are counted, or how many of a truncated event's records the gate saw. The testbench then checks GATED_HITS between bounds, and exactly in every other case. `fine_truncated` checks its own events exactly. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
