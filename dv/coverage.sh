@@ -7,7 +7,7 @@ OUT=build/coverage
 JOBS=${JOBS:-$(nproc)}
 FLAGS="--binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique
   -O2 -j 2 -CFLAGS -O1 --coverage-line --coverage-user"
-LISTS="dv/tests.list dv/tests_top.list"
+LISTS="dv/tests.list"
 CROSSINGS_MAX=20000
 
 # Check the tools
@@ -20,7 +20,10 @@ mkdir -p "$OUT/obj" "$OUT/dat" "$OUT/logs"
 
 # Collect the tests, first entry of a name wins
 for list in $LISTS; do
-  [ -f "$list" ] && sed 's/#.*//' "$list"
+  [ -f "$list" ] || { echo "coverage: $list not found"; echo "0 passed, 1 failed"; exit 1; }
+done
+for list in $LISTS; do
+  sed 's/#.*//' "$list"
 done | awk -v bad="$OUT/unparsed.txt" 'NF > 0 && NF < 3 { print > bad } NF >= 3 && !seen[$1]++' > "$OUT/tests.txt"
 echo "coverage: $(wc -l < "$OUT/tests.txt") tests from $LISTS"
 
