@@ -1534,8 +1534,9 @@ fine_truncated_readable     a gated trigger and, one strobe later, a
                             alone, both over one crossing with broken links:
                             the gated event sends exactly the hits of the
                             readable part that the ungated event shows inside
-                            its gate, GATED_HITS counts the others and
-                            TRUNCATED reads 2
+                            its gate, GATED_HITS counts the others, TRUNCATED
+                            reads 2, LEAKED 32 and UNCORRECTABLE 4 to 8, and
+                            STATUS.FLIST_ERR stays clear
 fine_core_reset             a core reset in mid-traffic with changed
                             programmed settings, which it activates, and an
                             APB access and a record in the first cycle after
@@ -1607,9 +1608,13 @@ records form the readable part depends on the steering of records to groups,
 which the specification leaves open, so the test takes that set from the
 ungated event. Each of its hits is still checked against the offered
 records, and its hit count against the two readable entries of every group.
-The specification does not say how UNCORRECTABLE and LEAKED count a second
-walk of one list, so the test reports both counters and does not check them.
-fine_truncated checks them for a single walk.
+Every list is cut once, so LEAKED must read 32, the 40 records less the
+readable part, whichever walk cuts it. The specification does not say whether
+the calibration walk reads a broken word that the gated walk has already cut,
+so UNCORRECTABLE is only held between 4 and 8, one and two reads of each of
+the four broken words. fine_truncated checks it exactly for a single walk. The
+readable part goes back to the free lists with a broken word as the link of
+its tail, and STATUS.FLIST_ERR must still be clear 10 crossings later.
 
 The unit benches add ``walk_gate`` (the gate of every walk against the
 bench's own rule, including the gates of F1), ``enc_long`` (the longest code

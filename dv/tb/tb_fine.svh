@@ -1546,6 +1546,7 @@
     longint leaked;
     longint truncated;
     longint uncorrectable;
+    logic [31:0] status;
     bit readable[int];
     bit kept[int];
     hit_key_t key;
@@ -1611,12 +1612,27 @@
     read_counter(REG_TRUNCATED, truncated);
     read_counter(REG_UNCORRECTABLE, uncorrectable);
     info($sformatf(
-         "GATED_HITS %0d, TRUNCATED %0d, LEAKED %0d, UNCORRECTABLE %0d (the last two not checked)",
+         "GATED_HITS %0d, TRUNCATED %0d, LEAKED %0d, UNCORRECTABLE %0d",
          gated,
          truncated,
          leaked,
          uncorrectable
          ));
+
+    // Check the counts of the broken words
+    // Each list is cut once, so its leaked entries count once. Whether the
+    // calibration walk reads a word that the gated walk has already cut is
+    // not specified, so UNCORRECTABLE is held between one and two reads of
+    // every broken word.
+    check(leaked == RECORDS - READABLE, $sformatf(
+          "LEAKED reads %0d, expected %0d behind the broken words", leaked, RECORDS - READABLE));
+    check(uncorrectable >= NUM_GROUPS && uncorrectable <= 2 * NUM_GROUPS, $sformatf(
+          "UNCORRECTABLE reads %0d, expected %0d to %0d for %0d broken words and two walks",
+          uncorrectable,
+          NUM_GROUPS,
+          2 * NUM_GROUPS,
+          NUM_GROUPS
+          ));
 
     check(scoreboard_h.event_log.size() == fine_script_from + 2, $sformatf(
           "%0d events after two triggers", scoreboard_h.event_log.size() - fine_script_from));
@@ -1728,6 +1744,13 @@
     check(truncated == 2, $sformatf("TRUNCATED reads %0d, expected 2", truncated));
     run_crossings(10);
     drain_events();
+
+    // Check that no free list was cut
+    // The readable part of every list goes back to the free list with the
+    // broken word as its tail link, which the prefetch must never read.
+    apb_read(REG_STATUS, status);
+    check(status[1] == 1'b0,
+          "STATUS.FLIST_ERR set after the readable lists went back to the free lists");
     fine_check_flags();
     check_counters();
   endtask
