@@ -143,7 +143,8 @@ With every fine-time setting at its reset value, the instance of release 2.0
 sends the lane of release 1.1. For `hit_loss_12` on seed 15 the testbench
 offers the same records on both releases, and the 400,143 blocks of the lane
 are equal bit for bit, compared from the `+port_dump` files of this tree and
-of release 1.1 with the same dump modules added. In `lane_efficiency_op` on
+of release 1.1 with the same dump modules added. This comparison is
+not a make target. In `lane_efficiency_op` on
 seed 28 every event, idle and monitor block is equal. Its readback frames
 differ only in the register they read, because the testbench draws that
 register from a list that now holds the fine-time registers too. The
@@ -161,7 +162,7 @@ Release 1.1 had brought these changes against release 1.0 of the instance:
   registers its late count without a reset, and `core_reset_sweep` and
   `core_reset_random` check it.
 - A reordered port arbiter. With the fix, the first layout of `tgr_ingress`
-  missed setup by 44.2 ps on the path from the free counts through the
+  missed setup by 44.2 ps (`make pnr PNR_UNITS=tgr_ingress`) on the path from the free counts through the
   arbiter to the steer registers. `tgr_rr_multi` now orders the requests
   before the free counts arrive, and `tgr_ingress` closed with +290.0 ps.
 - The raw lane mode of the instance and the bonded shared lanes of
@@ -202,7 +203,7 @@ names an earlier release.
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.20 % to 0.40 % per group on free-list entries and at most 0.07 % on fresh entries, 0.12 % to 0.49 % on free-list entries and at most 0.10 % on fresh entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
-| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,704 of 2,732), 99.5 % branch arms (870 of 874), every one of the 42 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,704 of 2,732), 99.5 % branch arms (870 of 874), every one of the 41 cover points hit | `make coverage` |
 | Mutants | every one killed or proved equivalent | 53 of 55 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+442.1 ps after gate sizing), 189,155 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). On this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps). On the RTL of release 2.0 before the package change for the SCRUBBED count: `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps). On the RTL of release 1.0: `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
@@ -275,8 +276,8 @@ The whole netlist of `tgr_quad` leaves reset from X with every control
 output known (`make -C syn gl-quad`). The chip test on a netlist runs on the
 netlist of `tgr_agg` with the four instances as RTL (`make -C syn
 gl-quad-test`). A test of the whole netlist was not run, for two reasons.
-Its Verilator build was still converting the netlist after 24 minutes at
-7.8 GB, and the testbench reads each instance's lane through a probe bound
+Its Verilator build (`make -C syn gl-quad-test GL_QUAD_TOP=tgr_quad`) was
+still converting the netlist after 24 minutes at 7.8 GB, and the testbench reads each instance's lane through a probe bound
 into `tgr_top`, which a flat netlist does not have. The instance netlist
 runs through the `tgr_top` bench on its own (`make -C syn gl-test`).
 
@@ -343,7 +344,7 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | Issue | Reason |
 |---|---|
 | Port reports of two units are stale, so the boundary check fails | The fingerprint of every unit of `tgr_top` covers `rtl/tgr_pkg.sv`, which changed for the fine time and again for the SCRUBBED count. The committed reports of `tgr_alloc` (laid out before the SCRUBBED count) and of `tgr_bucket` (laid out on release 1.0) were made from an earlier package, so `make -C syn boundary` refuses them and fails the 44 of its 147 chains that touch them. The new layouts of `tgr_ingress`, `tgr_walk`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` on this tree gave port reports equal to their earlier ones except for the fingerprint line. Their own RTL files are those of their layouts, but only a new layout shows whether the package changes alter their netlists. These units must be laid out again on this tree, and then the boundary check run, before release 2.0 is named. |
-| Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. The test reports UNCORRECTABLE and LEAKED without checking them, because the specification does not say how a second read of the same cut list counts. After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
+| Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. LEAKED is checked exactly, and UNCORRECTABLE only between one and two reads of each broken word (4 to 8), because the specification does not say whether a walk reads a broken word that an earlier walk of the same crossing has already cut. On every seed run (221 and 1 to 10) it read 8. After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
 | GATED_HITS is checked as a range when an event is cut | The specification does not say how many hits of an event cut by a core reset, a counter clear or a register-file reset are counted, or how many of a truncated event's records the gate saw. The testbench then checks GATED_HITS between bounds, and exactly in every other case. `fine_truncated` checks its own events exactly. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
