@@ -1352,7 +1352,7 @@ would need.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
      - apb_reset_queue, svc_reset_offset, svc_reset_raw, quad_svc_reset,
-       apb_reset, and the model in every test
+       quad_svc_recovery, apb_reset, and the model in every test
      - In every test the model requires the frame offered in cycle
        ``R + 1`` or ``R + 2`` in normal mode, and allows at most two in raw
        mode (see Loose checks of the mixed test). In
@@ -1696,6 +1696,18 @@ quad_svc_reset                 nine register-file resets with the lanes of one
                                frame that had left the queue arrives. The test
                                prints each count against its bound and fails when a
                                case held no frame
+quad_svc_recovery              four register-file resets in the recovery after a core
+                               reset of ``tgr_agg`` toward bonded mode, two at N = 4,
+                               one at N = 2 and one at N = 1, with every lane stalled
+                               from before the core reset and the service queue of
+                               one instance full. STATUS must show the recovery
+                               running before each reset, and no lane may take a
+                               block before it. The frames from before the reset
+                               arrive in order and ahead of the READBACK of the first
+                               cycle after it, every frame that had left the queue
+                               arrives, and their count must equal the bound of 45.
+                               The test prints each count against the bound. It fails
+                               on this tree (see below) and is listed as known
 quad_mixed                     all of the above drawn at random, for
                                ``make regress-quad``
 agg_stage_reset_independent    instance core reset in independent mode while the
@@ -1746,3 +1758,14 @@ against the bound only when its service block was taken on a chip lane after
 cycle ``R``, and the frames from before the reset that arrive must be the
 first ones of its queue, in order. A standalone instance is checked against
 the bound of raw mode, two frames.
+
+quad_svc_recovery does not reach the bound of 45. On its listed seed and on
+seeds 1 to 3 (``python3 dv/run_tests.py --seeds 3 quad_svc_recovery``), every
+one of its four cases delivers 37 frames from before the reset, at N = 1, 2
+and 4 alike, and every other check of the test passes. Toward bonded mode the
+raw blocks of the recovery go to the source FIFOs, and the lanes carry no
+frame of an instance before the marker round of count 0, which ends the
+recovery. The four lane registers that the bound counts therefore never hold
+a frame while the recovery runs. The test keeps the bound of the
+specification as its target and is listed as known. No test resets the
+register files in the recovery toward independent mode.

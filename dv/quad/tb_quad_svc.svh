@@ -4,6 +4,7 @@
   localparam int SVC_WRITE_LIMIT = 120;
   localparam int SVC_STEP_LIMIT = 12;
   localparam int SVC_QUEUE_FRAMES = 4;
+  localparam int SVC_POLL_LIMIT = 40;
 
   // Outcome of one reset case
   typedef struct {
@@ -95,7 +96,8 @@
   // Compare the frames of the instance after the reset with those written
   // The survivors are the oldest frames not delivered before the reset, in
   // order, and the READBACK of the first cycle after the reset follows them.
-  task automatic svc_judge(int k, string what, int bound, int first, int accepted, bit exact);
+  task automatic svc_judge(int k, string what, int bound, int first, int accepted, bit exact,
+                           bit reach = 0);
     /* verilator no_inline_task */
     int start;
     int survived;
@@ -125,6 +127,11 @@
           "%s: %0d frames from before the reset arrived, the bound is %0d", what,
           survived + monitors, bound));
     check(survived + monitors > 0, $sformatf("%s: no frame was held at the reset", what));
+    if (reach) begin
+      check(survived + monitors == bound, $sformatf(
+            "%s: %0d frames from before the reset arrived, the bound of %0d was not reached", what,
+            survived + monitors, bound));
+    end
     info($sformatf(
          "%s: %0d readback and %0d monitor frames from before the reset arrived, %0d left the queue, bound %0d%s",
          what, survived, monitors, held, bound, pick(survived + monitors == bound, " (reached)", "")));
@@ -220,6 +227,100 @@
     wait_mode();
     repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
     svc_judge(k, what, bound, first, accepted, !with_monitor);
+  endtask
+
+  // Recovery toward bonded mode with every lane held
+  // The held lanes keep the marker round of count 0 from going, so the
+  // recovery still runs at the register-file reset while the raw frames of
+  // the instance wait in its lane, its input stage and its source FIFO.
+  task automatic svc_recovery(int k, int lanes, int agg_cycles_low, int cycles_low);
+    /* verilator no_inline_task */
+    agg_status_t status;
+    int accepted;
+    int first;
+    int polls;
+    int bound;
+    longint unsigned taken[LANES];
+    string what;
+    what = $sformatf("recovery toward bonded N = %0d, instance %0d, tgr_agg reset of %0d cycles, pulse of %0d cycles",
+                     lanes, k, agg_cycles_low, cycles_low);
+    info(what);
+    if (mode_lanes != lanes) change_mode(lanes);
+    for (int l = 0; l < LANES; l++) lane_hold(l, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Reset tgr_agg with the lanes stalled
+    for (int l = 0; l < LANES; l++) taken[l] = lane_blocks(l);
+    @(negedge clk);
+    agg_rst_n = 0;
+    repeat (agg_cycles_low) @(negedge clk);
+    lanes_may_run();
+    agg_rst_n = 1;
+
+    // Wait until every level shows raw
+    polls = 0;
+    read_status(status);
+    while (status.raw != 4'hF && polls < SVC_POLL_LIMIT) begin
+      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+      read_status(status);
+      polls++;
+    end
+    check(status.raw == 4'hF, $sformatf("%s: STATUS.RAW %b after %0d polls", what, status.raw,
+                                        polls));
+    first = boards[k].readback_log.size();
+    svc_written_first = svc_written.size();
+    svc_fill(k, accepted);
+
+    // Check that the recovery still runs before the register-file reset
+    read_status(status);
+    info($sformatf(
+         "STATUS before the register-file reset: bonded %0d change %0d raw %b lanes on %b",
+         status.bonded, status.change, status.raw, status.lane_on));
+    check(status.change && !status.bonded && status.raw == 4'hF && status.lane_on == 4'hF,
+          $sformatf("%s: the recovery no longer runs before the register-file reset", what));
+    for (int l = 0; l < LANES; l++) begin
+      check(lane_blocks(l) == taken[l], $sformatf(
+            "%s: lane %0d took %0d blocks while stalled", what, l, lane_blocks(l) - taken[l]));
+    end
+    bound = held_frames_bound(0, 0);
+    svc_pulse(k, cycles_low);
+    check(models[k].reset_bound == bound, $sformatf(
+          "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound, bound));
+
+    // MODE reads 0 after the reset, so a Leave follows the recovery
+    mode_lanes = 0;
+    mode_prbs  = 0;
+    drain_events();
+    wait_mode();
+    repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
+    svc_judge(k, what, bound, first, accepted, 1, 1);
+  endtask
+
+  task automatic test_svc_recovery();
+    /* verilator no_inline_task */
+    allow_capacity_skip = 1;
+    start_up(int'(urange(LAT_MIN, 80)), int'(urange(1, WIN_MAX)), 0);
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 0);
+    run_quiet(20);
+
+    // Recovery toward each N
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 4, int'(urange(1, 5)), 1);
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 4, int'(urange(1, 5)), 4);
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 2, int'(urange(1, 5)), 2);
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 1, int'(urange(1, 5)), 1);
+
+    // Events and counters after the resets
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 1);
+    u_fast_cmd.random_triggers = 1;
+    run_quiet(200);
+    drain_events();
+    foreach (svc_cases[i]) begin
+      info($sformatf("case %0d, %s: %0d of at most %0d frames survived, %0d had left the queue", i,
+                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].bound,
+                     svc_cases[i].held));
+    end
+    for (int j = 0; j < INSTANCES; j++) check_counters(j);
+    check_agg_counters(0);
   endtask
 
   task automatic test_svc_reset();
