@@ -1352,7 +1352,8 @@ would need.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
      - apb_reset_queue, svc_reset_offset, svc_reset_raw, quad_svc_reset,
-       quad_svc_recovery, apb_reset, and the model in every test
+       quad_svc_recovery, quad_svc_standalone, apb_reset, and the model in
+       every test
      - In every test the model requires the frame offered in cycle
        ``R + 1`` or ``R + 2`` in normal mode, and allows at most two in raw
        mode (see Loose checks of the mixed test). In
@@ -1708,6 +1709,13 @@ quad_svc_recovery              four register-file resets in the recovery after a
                                arrives, and their count must equal the bound of 45.
                                The test prints each count against the bound. It fails
                                on this tree (see below) and is listed as known
+quad_svc_standalone            four register-file resets with standalone instance 0
+                               in raw mode and its frames decoded: two with its lane
+                               held and six frames written, one with its lane held
+                               and one frame, and one with its lane free. Exactly
+                               two, one and no frames from before the reset arrive,
+                               in the order written and ahead of the READBACK of ID
+                               of the first cycle after the reset
 quad_mixed                     all of the above drawn at random, for
                                ``make regress-quad``
 agg_stage_reset_independent    instance core reset in independent mode while the
@@ -1756,8 +1764,12 @@ mode that MODE holds, until the next MODE write, core reset of ``tgr_agg``
 or register-file reset while bonded, and takes 45 otherwise. A frame counts
 against the bound only when its service block was taken on a chip lane after
 cycle ``R``, and the frames from before the reset that arrive must be the
-first ones of its queue, in order. A standalone instance is checked against
-the bound of raw mode, two frames.
+first ones of its queue, in order. A standalone instance whose frames the
+bench decodes, which happens only in raw mode, is checked by the rule of
+``tgr_top``: at most two frames, and none when its lane offers no block in
+cycle ``R + 1``. The frames of a standalone instance in normal mode are not
+decoded, because its blocks are compared with those of its chip twin, so no
+survivor rule applies to it.
 
 quad_svc_recovery does not reach the bound of 45. On its listed seed and on
 seeds 1 to 3 (``python3 dv/run_tests.py --seeds 3 quad_svc_recovery``), every

@@ -282,6 +282,7 @@ module tb_quad;
       "quad_stage_reset_raw": test_stage_reset_raw();
       "quad_svc_reset": test_svc_reset();
       "quad_svc_recovery": test_svc_recovery();
+      "quad_svc_standalone": test_svc_standalone();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();

@@ -35,11 +35,18 @@
   end
 
   // Give each chip model the bound of the mode in force and its lane level
+  // A standalone instance whose frames the bench decodes takes the rule of
+  // tgr_top, settled from the offers on its own lane.
   always @(negedge clk) begin
     for (int k = 0; k < INSTANCES; k++) begin
       if (models[k] != null) begin
         models[k].lane_frames = held_frames_bound(force_known, force_lanes);
         models[k].lane_raw = probe_raw[k];
+      end
+      if (models[INSTANCES+k] != null && board_active[INSTANCES+k]) begin
+        models[INSTANCES+k].lane_raw = ref_lane_raw[k];
+        models[INSTANCES+k].lane_frames = ref_lane_raw[k] ? LANE_FRAMES_RAW : LANE_FRAMES_PACED;
+        models[INSTANCES+k].lane_watched = 1;
       end
     end
   end

@@ -65,6 +65,36 @@ module tb_quad_raw_rx
     endcase
   endfunction
 
+  // Scrambler history of the lane, from the scrambled blocks it has sent
+  logic [SCRAMBLER_BITS-1:0] history = '1;
+
+  // Report the offered block to the model while it settles a register-file reset
+  function automatic void report_offer();
+    logic [SCRAMBLER_BITS-1:0] state;
+    logic [63:0] payload;
+    bit service;
+    state = history;
+    payload = i_lane_raw ? i_lane_block[65:2] : descramble(state, i_lane_block[65:2]);
+    service = i_lane_valid && block_kind({payload, i_lane_block[1:0]}) == KIND_SERVICE;
+    models[BOARD].lane_offer(i_lane_valid, service, payload[15:8], payload[31:16],
+                             payload[63:32]);
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [SCRAMBLER_BITS-1:0] state;
+    logic [63:0] unused;
+    if (!i_rst_n) begin
+      history = '1;
+    end else begin
+      if (models[BOARD] != null && board_active[BOARD]) report_offer();
+      if (i_lane_valid && i_lane_ready && !i_lane_raw) begin
+        state = history;
+        unused = descramble(state, i_lane_block[65:2]);
+        history = state;
+      end
+    end
+  end
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame = 0;

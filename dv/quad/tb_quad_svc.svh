@@ -323,6 +323,100 @@
     check_agg_counters(0);
   endtask
 
+  // Standalone instance 0 in raw mode, with its lane held or free
+  // Its READBACK writes and its register-file reset come one cycle after
+  // those of chip instance 0, so the READBACK of ID after the reset reaches
+  // both. A held raw lane keeps at most two frames, and every frame it has
+  // taken from the queue is still sent.
+  task automatic svc_standalone(int frames, bit held, int cycles_low);
+    /* verilator no_inline_task */
+    int board;
+    int start;
+    int survived;
+    int expected;
+    bit error;
+    logic [11:0] addr;
+    logic [11:0] written[$];
+    string what;
+    board = INSTANCES;
+    expected = held ? (frames < LANE_FRAMES_RAW ? frames : LANE_FRAMES_RAW) : 0;
+    what = $sformatf("standalone instance 0 in raw mode, lane %s, %0d frames, pulse of %0d cycles",
+                     pick(held, "held", "free"), frames, cycles_low);
+    info(what);
+    ref_raw_ready[0] = !held;
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Queue the frames, far enough apart for a free lane to send each
+    for (int i = 0; i < frames; i++) begin
+      addr = READABLE_REGS[1+i%($size(READABLE_REGS)-1)];
+      u_apb.write({3'(0), REG_READBACK}, 32'(addr), error);
+      check(!error, $sformatf("%s: chip instance 0 refused READBACK %0d", what, i));
+      written.push_back(addr);
+      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+    end
+    check(ref_lane_raw[0] && ref_lane_valid[0] == held, $sformatf(
+          "%s: raw level %0d, block offered %0d before the reset", what, ref_lane_raw[0],
+          ref_lane_valid[0]));
+
+    // Reset the register files and free the lane
+    start = boards[board].readback_log.size();
+    svc_pulse(0, cycles_low);
+    repeat (2) @(negedge clk);
+    check(models[board].reset_raw && models[board].reset_bound == LANE_FRAMES_RAW, $sformatf(
+          "%s: the model took raw level %0d and bound %0d", what, models[board].reset_raw,
+          models[board].reset_bound));
+    if (!held) begin
+      check(!models[board].reset_open, $sformatf(
+            "%s: the model still waits for old frames with no block offered after the reset",
+            what));
+    end
+    ref_raw_ready[0] = 1;
+    repeat (10 * SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Compare the frames after the reset with those written
+    survived = boards[board].readback_log.size() - start - 1;
+    check(survived >= 0 && boards[board].readback_log[$].addr == 16'(REG_ID), $sformatf(
+          "%s: the READBACK queued after the reset did not arrive last", what));
+    for (int i = 0; i < survived && i < written.size(); i++) begin
+      check(boards[board].readback_log[start+i].addr == 16'(written[i]), $sformatf(
+            "%s: frame %0d after the reset reads 0x%03h, expected the frame of 0x%03h", what, i,
+            boards[board].readback_log[start+i].addr, written[i]));
+    end
+    check(survived == expected, $sformatf(
+          "%s: %0d frames from before the reset arrived, expected %0d", what, survived, expected));
+    info($sformatf("%s: %0d frames from before the reset arrived, expected %0d, bound %0d", what,
+                   survived, expected, LANE_FRAMES_RAW));
+    svc_cases.push_back('{what, LANE_FRAMES_RAW, expected, survived});
+  endtask
+
+  task automatic test_svc_standalone();
+    /* verilator no_inline_task */
+    ref_raw_mode[0] = 1;
+    board_active[INSTANCES] = 1;
+    g_reference[0].u_ref_rx.enable = 1;
+    start_up(int'(urange(LAT_MIN, 80)), int'(urange(1, WIN_MAX)), 0);
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 0);
+    run_quiet(20);
+
+    // Held lane with a full queue, with a single frame, then a free lane
+    svc_standalone(6, 1, 1);
+    svc_standalone(6, 1, 3);
+    svc_standalone(1, 1, 2);
+    svc_standalone(3, 0, 1);
+
+    // Events and counters after the resets
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 1);
+    u_fast_cmd.random_triggers = 1;
+    run_quiet(200);
+    drain_events();
+    foreach (svc_cases[i]) begin
+      info($sformatf("case %0d, %s: %0d frames survived, %0d expected, bound %0d", i,
+                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].held,
+                     svc_cases[i].bound));
+    end
+    for (int j = 0; j < INSTANCES; j++) check_counters(j);
+  endtask
+
   task automatic test_svc_reset();
     /* verilator no_inline_task */
     int k;
