@@ -4,6 +4,7 @@
   localparam int SVC_WRITE_LIMIT = 120;
   localparam int SVC_STEP_LIMIT = 12;
   localparam int SVC_QUEUE_FRAMES = 4;
+  localparam int SVC_POLL_LIMIT = 40;
 
   // Outcome of one reset case
   typedef struct {
@@ -95,7 +96,8 @@
   // Compare the frames of the instance after the reset with those written
   // The survivors are the oldest frames not delivered before the reset, in
   // order, and the READBACK of the first cycle after the reset follows them.
-  task automatic svc_judge(int k, string what, int bound, int first, int accepted, bit exact);
+  task automatic svc_judge(int k, string what, int bound, int first, int accepted, bit exact,
+                           bit reach = 0);
     /* verilator no_inline_task */
     int start;
     int survived;
@@ -125,6 +127,11 @@
           "%s: %0d frames from before the reset arrived, the bound is %0d", what,
           survived + monitors, bound));
     check(survived + monitors > 0, $sformatf("%s: no frame was held at the reset", what));
+    if (reach) begin
+      check(survived + monitors == bound, $sformatf(
+            "%s: %0d frames from before the reset arrived, the bound of %0d was not reached", what,
+            survived + monitors, bound));
+    end
     info($sformatf(
          "%s: %0d readback and %0d monitor frames from before the reset arrived, %0d left the queue, bound %0d%s",
          what, survived, monitors, held, bound, pick(survived + monitors == bound, " (reached)", "")));
@@ -220,6 +227,194 @@
     wait_mode();
     repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
     svc_judge(k, what, bound, first, accepted, !with_monitor);
+  endtask
+
+  // Recovery toward bonded mode with every lane held
+  // The held lanes keep the marker round of count 0 from going, so the
+  // recovery still runs at the register-file reset while the raw frames of
+  // the instance wait in its lane, its input stage and its source FIFO.
+  task automatic svc_recovery(int k, int lanes, int agg_cycles_low, int cycles_low);
+    /* verilator no_inline_task */
+    agg_status_t status;
+    int accepted;
+    int first;
+    int polls;
+    int bound;
+    longint unsigned taken[LANES];
+    string what;
+    what = $sformatf("recovery toward bonded N = %0d, instance %0d, tgr_agg reset of %0d cycles, pulse of %0d cycles",
+                     lanes, k, agg_cycles_low, cycles_low);
+    info(what);
+    if (mode_lanes != lanes) change_mode(lanes);
+    for (int l = 0; l < LANES; l++) lane_hold(l, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Reset tgr_agg with the lanes stalled
+    for (int l = 0; l < LANES; l++) taken[l] = lane_blocks(l);
+    @(negedge clk);
+    agg_rst_n = 0;
+    repeat (agg_cycles_low) @(negedge clk);
+    lanes_may_run();
+    agg_rst_n = 1;
+
+    // Wait until every level shows raw
+    polls = 0;
+    read_status(status);
+    while (status.raw != 4'hF && polls < SVC_POLL_LIMIT) begin
+      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+      read_status(status);
+      polls++;
+    end
+    check(status.raw == 4'hF, $sformatf("%s: STATUS.RAW %b after %0d polls", what, status.raw,
+                                        polls));
+    first = boards[k].readback_log.size();
+    svc_written_first = svc_written.size();
+    svc_fill(k, accepted);
+
+    // Check that the recovery still runs before the register-file reset
+    read_status(status);
+    info($sformatf(
+         "STATUS before the register-file reset: bonded %0d change %0d raw %b lanes on %b",
+         status.bonded, status.change, status.raw, status.lane_on));
+    check(status.change && !status.bonded && status.raw == 4'hF && status.lane_on == 4'hF,
+          $sformatf("%s: the recovery no longer runs before the register-file reset", what));
+    for (int l = 0; l < LANES; l++) begin
+      check(lane_blocks(l) == taken[l], $sformatf(
+            "%s: lane %0d took %0d blocks while stalled", what, l, lane_blocks(l) - taken[l]));
+    end
+    bound = held_frames_bound(0, 0);
+    svc_pulse(k, cycles_low);
+    check(models[k].reset_bound == bound, $sformatf(
+          "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound, bound));
+
+    // MODE reads 0 after the reset, so a Leave follows the recovery
+    mode_lanes = 0;
+    mode_prbs  = 0;
+    drain_events();
+    wait_mode();
+    repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
+    svc_judge(k, what, bound, first, accepted, 1, 1);
+  endtask
+
+  task automatic test_svc_recovery();
+    /* verilator no_inline_task */
+    allow_capacity_skip = 1;
+    start_up(int'(urange(LAT_MIN, 80)), int'(urange(1, WIN_MAX)), 0);
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 0);
+    run_quiet(20);
+
+    // Recovery toward each N
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 4, int'(urange(1, 5)), 1);
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 4, int'(urange(1, 5)), 4);
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 2, int'(urange(1, 5)), 2);
+    svc_recovery(int'(urange(0, INSTANCES - 1)), 1, int'(urange(1, 5)), 1);
+
+    // Events and counters after the resets
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 1);
+    u_fast_cmd.random_triggers = 1;
+    run_quiet(200);
+    drain_events();
+    foreach (svc_cases[i]) begin
+      info($sformatf("case %0d, %s: %0d of at most %0d frames survived, %0d had left the queue", i,
+                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].bound,
+                     svc_cases[i].held));
+    end
+    for (int j = 0; j < INSTANCES; j++) check_counters(j);
+    check_agg_counters(0);
+  endtask
+
+  // Standalone instance 0 in raw mode, with its lane held or free
+  // Its READBACK writes and its register-file reset come one cycle after
+  // those of chip instance 0, so the READBACK of ID after the reset reaches
+  // both. A held raw lane keeps at most two frames, and every frame it has
+  // taken from the queue is still sent.
+  task automatic svc_standalone(int frames, bit held, int cycles_low);
+    /* verilator no_inline_task */
+    int board;
+    int start;
+    int survived;
+    int expected;
+    bit error;
+    logic [11:0] addr;
+    logic [11:0] written[$];
+    string what;
+    board = INSTANCES;
+    expected = held ? (frames < LANE_FRAMES_RAW ? frames : LANE_FRAMES_RAW) : 0;
+    what = $sformatf("standalone instance 0 in raw mode, lane %s, %0d frames, pulse of %0d cycles",
+                     pick(held, "held", "free"), frames, cycles_low);
+    info(what);
+    ref_raw_ready[0] = !held;
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Queue the frames, far enough apart for a free lane to send each
+    for (int i = 0; i < frames; i++) begin
+      addr = READABLE_REGS[1+i%($size(READABLE_REGS)-1)];
+      u_apb.write({3'(0), REG_READBACK}, 32'(addr), error);
+      check(!error, $sformatf("%s: chip instance 0 refused READBACK %0d", what, i));
+      written.push_back(addr);
+      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+    end
+    check(ref_lane_raw[0] && ref_lane_valid[0] == held, $sformatf(
+          "%s: raw level %0d, block offered %0d before the reset", what, ref_lane_raw[0],
+          ref_lane_valid[0]));
+
+    // Reset the register files and free the lane
+    start = boards[board].readback_log.size();
+    svc_pulse(0, cycles_low);
+    repeat (2) @(negedge clk);
+    check(models[board].reset_raw && models[board].reset_bound == LANE_FRAMES_RAW, $sformatf(
+          "%s: the model took raw level %0d and bound %0d", what, models[board].reset_raw,
+          models[board].reset_bound));
+    if (!held) begin
+      check(!models[board].reset_open, $sformatf(
+            "%s: the model still waits for old frames with no block offered after the reset",
+            what));
+    end
+    ref_raw_ready[0] = 1;
+    repeat (10 * SVC_SETTLE_CYCLES) @(negedge clk);
+
+    // Compare the frames after the reset with those written
+    survived = boards[board].readback_log.size() - start - 1;
+    check(survived >= 0 && boards[board].readback_log[$].addr == 16'(REG_ID), $sformatf(
+          "%s: the READBACK queued after the reset did not arrive last", what));
+    for (int i = 0; i < survived && i < written.size(); i++) begin
+      check(boards[board].readback_log[start+i].addr == 16'(written[i]), $sformatf(
+            "%s: frame %0d after the reset reads 0x%03h, expected the frame of 0x%03h", what, i,
+            boards[board].readback_log[start+i].addr, written[i]));
+    end
+    check(survived == expected, $sformatf(
+          "%s: %0d frames from before the reset arrived, expected %0d", what, survived, expected));
+    info($sformatf("%s: %0d frames from before the reset arrived, expected %0d, bound %0d", what,
+                   survived, expected, LANE_FRAMES_RAW));
+    svc_cases.push_back('{what, LANE_FRAMES_RAW, expected, survived});
+  endtask
+
+  task automatic test_svc_standalone();
+    /* verilator no_inline_task */
+    ref_raw_mode[0] = 1;
+    board_active[INSTANCES] = 1;
+    g_reference[0].u_ref_rx.enable = 1;
+    start_up(int'(urange(LAT_MIN, 80)), int'(urange(1, WIN_MAX)), 0);
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 0);
+    run_quiet(20);
+
+    // Held lane with a full queue, with a single frame, then a free lane
+    svc_standalone(6, 1, 1);
+    svc_standalone(6, 1, 3);
+    svc_standalone(1, 1, 2);
+    svc_standalone(3, 0, 1);
+
+    // Events and counters after the resets
+    for (int j = 0; j < INSTANCES; j++) g_enable(j, 1);
+    u_fast_cmd.random_triggers = 1;
+    run_quiet(200);
+    drain_events();
+    foreach (svc_cases[i]) begin
+      info($sformatf("case %0d, %s: %0d frames survived, %0d expected, bound %0d", i,
+                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].held,
+                     svc_cases[i].bound));
+    end
+    for (int j = 0; j < INSTANCES; j++) check_counters(j);
   endtask
 
   task automatic test_svc_reset();
