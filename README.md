@@ -300,8 +300,8 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
 | Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+376.2 ps after gate sizing), 822,976 cells, 512 macros, TMR check passed | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,620 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
-| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 1.1, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (232,762, 255,491, 240,020 and 251,295 checks, build 247 to 286 s), and `quad_bonded_n4` on seed 104 (303,294 checks) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
-| Whole netlist of `tgr_quad` started from X | every control output known after reset | On release 1.1, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 768,991 cells (compile 119 s, run 90 s, 7.7 GB) | `make -C syn gl-quad` |
+| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 2.0, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (233,454, 256,287, 240,714 and 252,035 checks, build 290 s), and `quad_bonded_n4` on seed 104 (304,648 checks, build 185 s) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
+| Whole netlist of `tgr_quad` started from X | every control output known after reset | On release 2.0, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 822,976 cells (compile 116 s, run 88 s, 8.2 GB maximum resident size under GNU `time -v`) | `make -C syn gl-quad` |
 
 ## Fine time and time gate
 
