@@ -419,9 +419,9 @@ Command                                         Reports read
                                                 one
 ==============================================  ==============================
 
-Only the units listed as passed under Layout of units have a committed
-report, so ``make -C syn boundary`` fails on the missing reports of the
-others (see Figures).
+Every unit of ``tgr_top`` and ``tgr_agg`` has a committed report. A report
+made from other sources than those in the tree is stale, and ``make -C syn
+boundary`` then fails every chain through that unit (see Figures).
 
 The 150 ps for each crossing covers the route between the port pins of two
 units in the assembled top, with the buffers that the top-level flow inserts
@@ -451,44 +451,45 @@ given for the driver and then for the load. In the chain column, "alloc to
 bucket, expire" means that the load passes the signal on through
 ``tgr_alloc`` to ``tgr_bucket`` and ``tgr_expire``, and "from walk" means
 that the driver's output is also reached from an output of ``tgr_walk``
-through the driving unit.
+through the driving unit. The last column gives the state of the chains of
+each connection in ``make -C syn boundary`` on release 2.0.
 
 =======================  =======================  =====================================  ================  ========
 Driver                   Load                     Logic                                  Chain             Closed
 =======================  =======================  =====================================  ================  ========
-bucket.o_lnk_double      alloc.i_lnk_double       response flop / cut decision, list,    alloc to bucket,  checked
+bucket.o_lnk_double      alloc.i_lnk_double       response flop / cut decision, list,    alloc to bucket,  @@BOUNDARY@@
                                                   pool and free count update             expire, csr
-bucket.o_lnk_double      walk.i_lnk_double        response flop / chain live flags,      no                checked
+bucket.o_lnk_double      walk.i_lnk_double        response flop / chain live flags,      no                @@BOUNDARY@@
                                                   truncation queue push
-bucket.o_lnk_next        alloc.i_lnk_next         as above / list head                   no                checked
-bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                checked
-bucket.o_lnk_single      walk.i_lnk_single        as above / corrected flag of the slot  no                checked
-bucket.o_pf_grant        alloc.i_pf_grant         read port arbitration / read wait      from alloc, walk  checked
+bucket.o_lnk_next        alloc.i_lnk_next         as above / list head                   no                @@BOUNDARY@@
+bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                @@BOUNDARY@@
+bucket.o_lnk_single      walk.i_lnk_single        as above / corrected flag of the slot  no                @@BOUNDARY@@
+bucket.o_pf_grant        alloc.i_pf_grant         read port arbitration / read wait      from alloc, walk  @@BOUNDARY@@
                                                   flag
-bucket.o_wk_grant        walk.i_wk_grant          read port arbitration / issue step     from alloc, walk  checked
-bucket.o_sw_ready        alloc.i_sw_ready         inverted flop / splice ready           alloc to expire   checked
-alloc.o_pf_valid         bucket.i_pf_valid        pool room and list length compares /   bucket to alloc,  checked
+bucket.o_wk_grant        walk.i_wk_grant          read port arbitration / issue step     from alloc, walk  @@BOUNDARY@@
+bucket.o_sw_ready        alloc.i_sw_ready         inverted flop / splice ready           alloc to expire   @@BOUNDARY@@
+alloc.o_pf_valid         bucket.i_pf_valid        pool room and list length compares /   bucket to alloc,  @@BOUNDARY@@
                                                   arbitration, read enable               walk
-alloc.o_sw_valid         bucket.i_sw_valid        splice request and cut decision /      from bucket,      checked
+alloc.o_sw_valid         bucket.i_sw_valid        splice request and cut decision /      from bucket,      @@BOUNDARY@@
                                                   link write enable                      expire
-alloc.o_spl_ready        expire.i_spl_ready       drained or splice write ready /        from bucket       checked
+alloc.o_spl_ready        expire.i_spl_ready       drained or splice write ready /        from bucket       @@BOUNDARY@@
                                                   splice queue pop
-alloc.o_stream_ready     ingress.i_stream_ready   entry availability, item kind /        from expire,      checked
+alloc.o_stream_ready     ingress.i_stream_ready   entry availability, item kind /        from expire,      @@BOUNDARY@@
                                                   stream queue pop                       ingress
-alloc.o_rd_grant         walk.i_rd_grant          bank conflict of the read against the  from walk,        checked
+alloc.o_rd_grant         walk.i_rd_grant          bank conflict of the read against the  from walk,        @@BOUNDARY@@
                                                   fresh pointer and pool / issue step    ingress
-alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      checked
+alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      @@BOUNDARY@@
                                                   and adders in ``tgr_top``, register    ingress
-alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       checked
+alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       @@BOUNDARY@@
                                                   ``tgr_top``, register
-alloc.o_flist_error      csr.i_flist_error        cut decision / sticky status flag      from bucket       checked
-walk.o_rd_valid          alloc.i_rd_valid         issue queue not empty / bank grant,    alloc to walk     checked
+alloc.o_flist_error      csr.i_flist_error        cut decision / sticky status flag      from bucket       @@BOUNDARY@@
+walk.o_rd_valid          alloc.i_rd_valid         issue queue not empty / bank grant,    alloc to walk     @@BOUNDARY@@
                                                   macro enable
-walk.o_rd_entry          alloc.i_rd_entry         issue queue head mux / bank compare,   alloc to walk     checked
+walk.o_rd_entry          alloc.i_rd_entry         issue queue head mux / bank compare,   alloc to walk     @@BOUNDARY@@
                                                   macro address
-walk.o_wk_valid          bucket.i_wk_valid        issue queue head / arbitration, read   bucket to alloc,  checked
+walk.o_wk_valid          bucket.i_wk_valid        issue queue head / arbitration, read   bucket to alloc,  @@BOUNDARY@@
                                                   address mux                            walk
-walk.o_wk_entry          bucket.i_wk_entry        issue queue head mux / read address    no                checked
+walk.o_wk_entry          bucket.i_wk_entry        issue queue head mux / read address    no                @@BOUNDARY@@
                                                   mux, forward compare
 walk.o_hr_valid          expire.i_hr_valid        slot offset compare / held RAM read    expire to walk    checked
                                                   enable
@@ -504,9 +505,9 @@ expire.o_close_ready     ingress.i_close_take     as above / marker push into ev
 expire.o_close_ready     expire.i_close_take      as above / close queue push            no                checked
 expire.o_hr_grant        walk.i_hr_grant          request and message state / read       from walk         checked
                                                   slot and offset
-expire.o_spl_valid       alloc.i_spl_valid        splice queue not empty / splice        alloc to bucket,  checked
+expire.o_spl_valid       alloc.i_spl_valid        splice queue not empty / splice        alloc to bucket,  @@BOUNDARY@@
                                                   accept, stream ready, drop             ingress, csr
-expire.o_spl_list        alloc.i_spl_list         splice queue head mux / head, tail     alloc to bucket   checked
+expire.o_spl_list        alloc.i_spl_list         splice queue head mux / head, tail     alloc to bucket   @@BOUNDARY@@
                                                   and count update
 expire.o_wmsg_ready      walk.i_wmsg_ready        message state / message queue pop      no                checked
 ingress.o_close_ready    trig.i_close_ready       flop (close ready register) / close    no                checked
@@ -514,9 +515,9 @@ ingress.o_close_ready    trig.i_close_ready       flop (close ready register) / 
 ingress.o_close_ready    ingress.i_close_take     as above / marker push, close ready    no                checked
                                                   select
 ingress.o_close_ready    expire.i_close_take      as above / close queue push            no                checked
-ingress.o_stream_valid   alloc.i_stream_valid     stream queue not empty / entry         alloc to walk,    checked
+ingress.o_stream_valid   alloc.i_stream_valid     stream queue not empty / entry         alloc to walk,    @@BOUNDARY@@
                                                   choice, bank write enable and address  csr
-ingress.o_stream_item    alloc.i_stream_item      stream queue head mux / as above       alloc to walk,    checked
+ingress.o_stream_item    alloc.i_stream_item      stream queue head mux / as above       alloc to walk,    @@BOUNDARY@@
                                                                                          ingress, csr
 trig.o_close_valid       ingress.i_close_take     crossing age compare / marker push,    no                checked
                                                   close ready select
@@ -724,19 +725,21 @@ trig.o_ev through evb to trig                  +908.3 ps  ``make -C syn boundary
 The three tightest chains carry the close sequence number from ``tgr_trig``
 through the held-record compare of ``tgr_ingress`` into the close handshake,
 with two wire allowances and the AND gates of ``tgr_top``. On the earlier
-layout of ``tgr_trig`` the first had a margin of +77.8 ps. In the present
-one, ``o_close_seq`` reaches its port 671 ps after the clock port against
-518 ps before. About 25 ps of this come from a longer clock tree and the
-rest from the path between the flop, which also feeds the unit's own close
-logic, and the port. The close ready register of ``tgr_ingress`` (see
-Changes to the RTL) removes these three chains, and ``o_close_seq`` now ends
-at that flop, so ``syn/boundary.tsv`` holds 89 chains. The figures above
-were taken before this change. On the routed layout of ``tgr_ingress`` with
-the register, ``i_close_seq`` has a slack of +553.7 ps to its flops. With the
-671 ps at which ``o_close_seq`` left the routed ``tgr_trig`` and one wire
-allowance, the connection adds up to 1,725.3 ps, a margin of +357.7 ps. This
-sum was made by hand from the two reports, because ``make -C syn boundary``
-stops on the missing reports of ``tgr_bucket`` and ``tgr_alloc``. The routed
+layout of ``tgr_trig`` the first had a margin of +77.8 ps. In the layout
+that followed, ``o_close_seq`` reached its port 671 ps after the clock port
+against 518 ps before. About 25 ps of this came from a longer clock tree and
+the rest from the path between the flop, which also feeds the unit's own
+close logic, and the port. The close ready register of ``tgr_ingress`` (see
+Changes to the RTL) removed these three chains, and ``o_close_seq`` now ends
+at that flop, so ``syn/boundary.tsv`` then held 89 chains. All of these runs
+were made before release 1.0, and the figures above were taken before this
+change. On the routed layout of ``tgr_ingress`` with the register,
+``i_close_seq`` had a slack of +553.7 ps to its flops. With the 671 ps at
+which ``o_close_seq`` left the routed ``tgr_trig`` and one wire allowance,
+the connection added up to 1,725.3 ps, a margin of +357.7 ps. This sum was
+computed from the two reports outside the script, because ``make -C syn
+boundary`` stopped on the missing reports of ``tgr_bucket`` and
+``tgr_alloc``. The routed
 reports of the other units were not kept, so the chains into
 ``i_close_take`` were not summed again. The chain from ``o_ev`` through
 ``tgr_evb`` back to ``tgr_trig`` failed by 9.2 ps before the descriptor skid
@@ -794,17 +797,17 @@ those reads, and it left the unit up to 879 ps after the reference clock.
 the read enable and address of its link RAM macros, so the connection
 failed by 25.0 ps in group 3 (``o_pf_valid[0]`` of ``tgr_alloc`` and
 ``i_pf_valid[3]`` of ``tgr_bucket``). The splice list connection fitted by
-35.2 ps with its groups paired, at bit 0 of the count of group 3. A sum made
-by hand from the same reports gave 35.4 ps, because it took the port budget
-as 625 ps.
+35.2 ps with its groups paired, at bit 0 of the count of group 3. A sum
+computed from the same reports outside the script gave 35.4 ps, because it
+took the port budget as 625 ps.
 
 ``o_pf_valid`` now leaves ``tgr_alloc_group`` from a flop, and the raw lane
-mode changed ``tgr_lane`` and ``tgr_csr``. With the new layouts of these
-three units and the reports of the other seven, ``make -C syn boundary``
-reads all ten reports with current fingerprints, checks all 92 chains and
-passes. The prefetch request leaves the routed ``tgr_alloc`` 250 ps after the
-reference clock, and the chain into ``tgr_bucket`` fits by +604.7 ps. The
-tightest chains are:
+mode changed ``tgr_lane`` and ``tgr_csr``. On release 1.0, with the new
+layouts of these three units and the reports of the other seven, ``make -C
+syn boundary`` read all ten reports with current fingerprints, checked all
+92 chains and passed. The prefetch request left the routed ``tgr_alloc``
+250 ps after the reference clock, and the chain into ``tgr_bucket`` fitted
+by +604.7 ps. The tightest chains were:
 
 ======================================================  ==========  ========================
 Chain                                                   Margin      Measured by
@@ -819,11 +822,15 @@ bucket.o_lnk_double through alloc to csr.i_inc          +387.8 ps   ``make -C sy
 alloc.o_pf_valid to bucket                              +604.7 ps   ``make -C syn boundary``
 ======================================================  ==========  ========================
 
-The record input of the new ``tgr_alloc`` layout takes 1,299 ps to its
-worst flop against 1,132 ps before, because the next prefetch request now
-depends on whether the allocation takes a pool entry. The chain keeps
-+86.3 ps. The three raw level chains into ``tgr_csr.i_raw_active`` fit by
-+599.6 ps or more.
+The record input of that ``tgr_alloc`` layout took 1,299 ps to its worst
+flop against 1,132 ps before, because the next prefetch request now depends
+on whether the allocation takes a pool entry. The chain kept +86.3 ps. The
+three raw level chains into ``tgr_csr.i_raw_active`` fitted by +599.6 ps or
+more.
+
+On release 2.0, with every unit of ``tgr_top`` laid out on this tree,
+``make -C syn boundary`` gives @@BOUNDARY@@ on the 92 chains of
+``tgr_top``.
 
 Chains of ``tgr_quad``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1020,13 +1027,14 @@ request fails, and the tightest of the others fits by +133.9 ps.
 
 The input stage ``tgr_agg_in`` was added to end these chains at its
 registers, and the resets were taken out of ``o_ind_valid`` of
-``tgr_agg_src``. With the routed reports of ``tgr_agg_in`` and
-``tgr_agg_src`` laid out again (``make -C syn pnr PNR_UNITS=tgr_agg_in
+``tgr_agg_src``. On release 1.1, with the routed reports of ``tgr_agg_in``
+and ``tgr_agg_src`` laid out again (``make -C syn pnr PNR_UNITS=tgr_agg_in
 NUM_CORES=2`` and the same for ``tgr_agg_src``), ``make -C syn boundary``
-checks 147 chains. All 55 chains of ``tgr_quad`` fit, and with the routed
-report of ``tgr_ingress`` of the reordered arbiter so do the 92 chains of
-``tgr_top``. The tightest chains of ``tgr_quad`` on the committed reports
-are:
+checked 147 chains. All 55 chains of ``tgr_quad`` fitted, and with the
+routed report of ``tgr_ingress`` of the reordered arbiter so did the 92
+chains of ``tgr_top``. On release 2.0 the same check of the 147 chains
+gives @@BOUNDARY@@. The tightest chains of ``tgr_quad`` on the reports of
+release 1.1 were:
 
 =====================================================================  ===========  ========================
 Chain                                                                  Margin       Measured by
@@ -1051,33 +1059,39 @@ a unit output.
 Results
 -------
 
-The synthesis results below are taken at the slow corner (WC) from the RTL
-as committed with this document. Layout of units says which RTL and which
-flow settings each layout run had.
+The synthesis results below are taken at the slow corner (WC), and each
+names the release of the RTL it was measured on. Layout of units says which
+RTL and which flow settings each layout run had.
 
 Synthesis of ``tgr_top``
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+The figures below were measured on release 2.0.
+
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                176,969                  ``make synth``
-Macros                               64 fakeram_256x64,       ``make synth``
-                                     64 fakeregfile_128x64
-Area, macros included                86,435 um2               ``make synth``
-Worst setup slack                    +136.9 ps                ``make synth``
-Total negative slack                 0 ps                     ``make synth``
-Worst setup slack after sizing       +440.9 ps                ``make synth``
-Voted registers                      8, each with 3 copies    ``make synth``
-                                     of one flop per bit
+Cells                                189,155                  ``make synth``
+Macros                               128                      ``make synth``
+Worst setup slack                    +137.6 ps                ``make synth``
+Worst setup slack after sizing       +442.1 ps                ``make synth``
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
 Smoke test on the netlist            passed on seeds 1 to 3   ``make -C syn
                                                               gl-test``
 ===================================  =======================  ==================
 
-The synthesis figures above were measured on the RTL as committed with
-this document. The arbiter that orders the ingress requests before the free
-counts arrive added 3,826 cells to the 173,143 of the RTL before it.
+The RTL of ``tgr_top`` holds 12 voted registers, counted as the
+``tgr_tmr_reg`` instances in the RTL: nine in ``tgr_csr`` and three in
+``tgr_trig_time``. ``make synth`` checks that each has three copies of one
+flop per bit. The count that its check printed on release 2.0 is not kept in
+the repository.
+
+On release 1.1 the same target gave 176,969 cells (64 fakeram_256x64 and 64
+fakeregfile_128x64 macros), 86,435 um2 with the macros, a worst setup slack
+of +136.9 ps, 0 ps of total negative slack and +440.9 ps after sizing, with
+8 voted registers. The arbiter that orders the ingress requests before the
+free counts arrive had added 3,826 cells to the 173,143 of the RTL before
+it.
 
 The figures are taken before placement, so nets carry no wire load and no
 buffers other than those synthesis inserted. ``repair_design`` on the unplaced
@@ -1085,12 +1099,13 @@ netlist resizes gates but cannot insert buffers. Neither figure is the
 timing of the laid-out block, and hold timing is not checked before the
 clock tree exists.
 
-The worst paths start at the operation register of a ``tgr_bucket_group``
-update stage and end at its slot-valid flops, through the directory
-forwarding compare. After sizing, the worst path runs from ``i_rst_n`` to
-``o_cg_ready`` of port 4, through the buffers that synthesis placed on the
-reset net ahead of the ready gate of the port. Layout buffers the reset net
-again, so this figure follows the buffer tree rather than the logic.
+On release 1.1 the worst paths started at the operation register of a
+``tgr_bucket_group`` update stage and ended at its slot-valid flops, through
+the directory forwarding compare. After sizing, the worst path ran from
+``i_rst_n`` to ``o_cg_ready`` of port 4, through the buffers that synthesis
+placed on the reset net ahead of the ready gate of the port. Layout buffers
+the reset net again, so this figure follows the buffer tree rather than the
+logic.
 
 An earlier synthesis failed by 288 ps after sizing on
 the link write (update stage, write mux, SECDED encoder and a fanout of 33 to
@@ -1104,43 +1119,42 @@ Synthesis of ``tgr_quad``
 
 ``make synth SYNTH_TOP=tgr_quad`` runs the same steps on ``tgr_quad``, from
 the files of ``rtl/tgr_quad_asap7.f`` and the macro models, with
-``syn/config_quad.mk``. The figures below were measured on the RTL as
-committed with this document, the input stage of ``tgr_agg`` and the
-reordered ingress arbiter included. The time and memory come from the logs
-of the flow steps.
+``syn/config_quad.mk``. The figures below were measured on release 2.0.
 
 ===================================  =======================  ===========================
 Figure                               Value                    Measured by
 ===================================  =======================  ===========================
-Cells                                768,991                  ``make synth
+Cells                                822,976                  ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Macros                               512                      ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Area, macros included                353,913 um2              ``make synth
-                                                              SYNTH_TOP=tgr_quad``
 Worst setup slack                    +136.9 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Total negative slack                 0 ps                     ``make synth
+Worst setup slack after sizing       +376.2 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Worst setup slack after sizing       +418.6 ps                ``make synth
+Check of the voted registers         passed                   ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Voted registers                      35, each with 3 copies   ``make synth
-                                     of one flop per bit      SYNTH_TOP=tgr_quad``
-Wall time of the three steps         36 min                   ``make synth`` log
-Peak memory of Yosys                 3.2 GB                   ``make synth`` log
 ===================================  =======================  ===========================
 
-Yosys took 30 min 57 s and at most 3.2 GB, on a machine shared with a
-random regression and a CI run. An earlier run on the RTL before the input
-stage took 24 min 15 s in all, and 3.6 GB in the OpenROAD run of its timing
-step, under ``/usr/bin/time -v``.
+The RTL of ``tgr_quad`` holds 51 voted registers, counted as the
+``tgr_tmr_reg`` instances in the RTL: 12 in each of the four instances and
+three in ``tgr_agg_csr``.
 
-The worst path before sizing is that of ``tgr_top``, from the operation
-register of a ``tgr_bucket_group`` update stage to its slot-valid flops, in
-instance 0. After sizing it runs from the core reset ``i_rst_n[1]`` of
-instance 1 to its ``o_cg_ready``, through the buffers of the reset net and
-the ready gate of a column-group port. Like those
-of ``tgr_top``, these figures have no wire load and no clock tree, and the
+On release 1.1, with the input stage of ``tgr_agg`` and the reordered
+ingress arbiter, the same target gave 768,991 cells, 353,913 um2 with the
+macros, a worst setup slack of +136.9 ps, 0 ps of total negative slack and
++418.6 ps after sizing, with 35 voted registers. By the logs of the flow
+steps, the three steps took 36 min, and Yosys took 30 min 57 s and at most
+3.2 GB, on a machine shared with a random regression and a CI run. An
+earlier run on the RTL before the input stage took 24 min 15 s in all, and
+3.6 GB in the OpenROAD run of its timing step, under GNU ``time -v``.
+
+On release 1.1 the worst path before sizing was that of ``tgr_top``, from
+the operation register of a ``tgr_bucket_group`` update stage to its
+slot-valid flops, in instance 0. After sizing it ran from the core reset
+``i_rst_n[1]`` of instance 1 to its ``o_cg_ready``, through the buffers of
+the reset net and the ready gate of a column-group port. Like those of
+``tgr_top``, these figures have no wire load and no clock tree, and the
 chains of ``tgr_quad`` are timed in one netlist without the wire and gate
 allowances of ``make -C syn boundary``. The gate-level runs of this netlist
 are described under Gate-level runs of ``tgr_quad``.
@@ -1180,19 +1194,44 @@ Layout of units
 ~~~~~~~~~~~~~~~
 
 Each unit is laid out alone at full size with ``make pnr PNR_UNITS=<unit>``,
-one unit per call with ``NUM_CORES=4`` (``NUM_CORES=6`` in detailed routing of ``tgr_alloc``
-and ``tgr_bucket``), from the RTL, ``syn/config.mk`` and
-``syn/constraint.sdc`` as committed with this document. The port report of
-every unit that passed is committed as ``syn/ports/<unit>.rpt`` with the
-fingerprint of those files. Cells are the placed standard cells, tap cells
-and buffers included and fill cells excluded, and macros and core area are
-taken from the flow's final metrics. Router violations are the count left by
-the detailed router after its last iteration. These figures come from
-``make pnr``. The slack figures, the hold buffers (cells named ``hold*``),
-the clock latency of the reference flop at WC and the clock skew at BC, the
-hold skew that OpenSTA reports, come from ``make -C syn pnr-sta``, which
-``make pnr`` calls on each unit, with the extracted parasitics and a
-propagated clock.
+from the RTL, ``syn/config.mk`` and ``syn/constraint.sdc`` that the
+fingerprint of its port report names. The port report of every unit is
+committed as ``syn/ports/<unit>.rpt`` with that fingerprint. Cells are the
+placed standard cells, tap cells and buffers included and fill cells
+excluded, and macros and core area are taken from the flow's final metrics.
+Router violations are the count left by the detailed router after its last
+iteration. These figures come from ``make pnr``. The slack figures, the hold
+buffers (cells named ``hold*``), the clock latency of the reference flop at
+WC and the clock skew at BC, the hold skew that OpenSTA reports, come from
+``make -C syn pnr-sta``, which ``make pnr`` calls on each unit, with the
+extracted parasitics and a propagated clock.
+
+The table below gives the layouts of release 2.0. The reference latency is
+the line ``latency WC reference`` of the committed port report, which
+``make -C syn pnr-sta`` writes.
+
+===========  ==========  ==========  ==========  ============  ====================  ==========  ==========
+Unit         Router      Setup WC    Hold BC     Hold buffers  Reference latency WC  Skew BC     Result
+             violations
+===========  ==========  ==========  ==========  ============  ====================  ==========  ==========
+tgr_ingress  0           +260.0 ps   +16.0 ps    591           205.2 ps              26.8 ps     passed
+tgr_alloc    @@ALLOC@@   @@ALLOC@@   @@ALLOC@@   @@ALLOC@@     @@ALLOC@@             @@ALLOC@@   @@ALLOC@@
+tgr_bucket   @@BUCKET@@  @@BUCKET@@  @@BUCKET@@  @@BUCKET@@    @@BUCKET@@            @@BUCKET@@  @@BUCKET@@
+tgr_expire   0           +632.9 ps   +17.8 ps    195           232.8 ps              28.1 ps     passed
+tgr_trig     0           +394.4 ps   +14.3 ps    62            214.5 ps              21.5 ps     passed
+tgr_walk     0           +501.0 ps   +13.6 ps    491           227.6 ps              27.8 ps     passed
+tgr_evb      0           +546.7 ps   +15.7 ps    170           211.7 ps              17.6 ps     passed
+tgr_enc      0           +736.7 ps   +19.5 ps    140           133.5 ps              15.8 ps     passed
+tgr_lane     0           +499.5 ps   +18.3 ps    77            120.1 ps              10.2 ps     passed
+tgr_csr      0           +461.9 ps   +15.5 ps    70            127.3 ps              14.5 ps     passed
+===========  ==========  ==========  ==========  ============  ====================  ==========  ==========
+
+The cells, core area, hold slack at WC and setup slack at BC of these
+layouts are not recorded in the repository. On release 1.1 the layouts were those of
+the table below: ``tgr_ingress`` on the RTL of release 1.1 and the other
+nine units on the RTL of release 1.0, which release 1.1 leaves unchanged.
+They ran one unit per call with ``NUM_CORES=4`` (``NUM_CORES=6`` in
+detailed routing of ``tgr_alloc`` and ``tgr_bucket``).
 
 ===========  ======  ======  ===========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
 Unit         Cells   Macros  Core area    Router violations  Setup WC   Hold WC   Setup BC     Hold BC   Hold buffers  Reference latency WC  Skew BC   Result
@@ -1214,30 +1253,32 @@ and no router violation. The reference latency is the clock arrival at the
 reference flop of the unit at WC, which the top-level tree must match
 across units within 50 ps (see Constraints).
 
-``tgr_alloc`` was laid out again with ``o_pf_valid`` sent from a flop, and
-``tgr_lane`` and ``tgr_csr`` with the raw lane mode and its status bit. Its
-worst setup path at WC now runs from ``i_stream_item`` to the free count
-register. ``tgr_bucket`` and ``tgr_walk`` were laid out from the RTL with
-the link response register. In ``tgr_bucket`` the worst setup path at WC
-(+112.6 ps) runs from the page register of a link RAM through the word
-select, the SECDED decoder and the follow address to a macro address pin,
-the loop that the follow keeps inside the unit. In ``tgr_alloc`` it runs
-from ``i_lnk_double`` through the cut to ``o_sw_valid`` (+28.9 ps), and the
-worst hold path at BC (+4.1 ps) from a write data register to a hit-buffer
-macro. ``tgr_ingress`` was laid out again with the reordered arbiter
-(``NUM_CORES=3``). The arbiter places the requests and the ingress selects
-the record of each grant position before the free counts arrive, so from
-``i_free_count`` only the able set, the place of each group among the able
-groups and a four-way record select lie ahead of a steer record register.
-The worst setup path at WC (+290.0 ps) now runs from ``i_free_count``
-through the grant limit to the output register of a column-group port. The
-layout before, with the late-count fix and the arbiter that numbered the
-grants in port order, missed setup by 44.2 ps at WC on the path from
-``i_free_count`` through the arbiter to a steer register, and release 1.0
-met it by +12.2 ps.
+The worst paths below are those of the layouts of release 1.1. For that
+release ``tgr_alloc`` had been laid out again with ``o_pf_valid`` sent from
+a flop, and ``tgr_lane`` and ``tgr_csr`` with the raw lane mode and its
+status bit. The worst setup path of ``tgr_alloc`` at WC then ran from
+``i_stream_item`` to the free count register. ``tgr_bucket`` and
+``tgr_walk`` had been laid out from the RTL with the link response
+register. In ``tgr_bucket`` the worst setup path at WC (+112.6 ps) ran from
+the page register of a link RAM through the word select, the SECDED decoder
+and the follow address to a macro address pin, the loop that the follow
+keeps inside the unit. In the layout of ``tgr_alloc`` before the prefetch
+request flop it ran from ``i_lnk_double`` through the cut to ``o_sw_valid``
+(+28.9 ps), and the worst hold path at BC (+4.1 ps) from a write data
+register to a hit-buffer macro. ``tgr_ingress`` had been laid out again with
+the reordered arbiter (``NUM_CORES=3``). The arbiter places the requests and
+the ingress selects the record of each grant position before the free
+counts arrive, so from ``i_free_count`` only the able set, the place of each
+group among the able groups and a four-way record select lie ahead of a
+steer record register. The worst setup path at WC (+290.0 ps) ran from
+``i_free_count`` through the grant limit to the output register of a
+column-group port. The layout before, with the late-count fix and the
+arbiter that numbered the grants in port order, missed setup by 44.2 ps at
+WC on the path from ``i_free_count`` through the arbiter to a steer
+register, and release 1.0 met it by +12.2 ps.
 
-Before placement, ``make -C syn unit-ports unit-timing
-PORT_UNITS=tgr_ingress`` gives the worst input path of the unit from
+On release 1.1, before placement, ``make -C syn unit-ports unit-timing
+PORT_UNITS=tgr_ingress`` gave the worst input path of the unit from
 ``i_free_count`` to the arbiter pointer, with +615.4 ps of slack against
 the port budget. On the RTL before the reordered arbiter the same command
 gave -61.4 ps from ``i_free_count`` to a steer record register. The worst
@@ -1364,16 +1405,22 @@ seed.
 The build takes 17 to 25 minutes with three jobs, most of it in Verilator,
 and the smoke test itself runs in under two seconds.
 
-The smoke test passed on the netlist of the RTL as committed with this
-document, with ``SEED="1 2 3"`` (3,756, 3,763 and 3,735 checks). The build
-took 1,003 s with three jobs, and 1,388 s in an earlier run while other
-builds shared the machine. The
-single_error, link_error, link_error_data, group_empty, flist_error,
-flist_phantom, scrub and mixed tests cannot run on the netlist, because they
-write into the link RAM array or into copy 0 of LATENCY, and neither exists as
-a variable in the netlist. The script points ``TGR_LINK_WORD`` and
-``TGR_LATENCY_COPY0`` at placeholders, and these tests fail on their
-placeholder check.
+On release 2.0 the smoke test passed on the netlist with ``SEED="1 2 3"``
+(4,211, 4,191 and 4,210 checks), and the build took 1,156 s (``make -C syn
+gl-test SEED="1 2 3"``). On release 1.1 it gave 3,756, 3,763 and 3,735
+checks and a build of 1,003 s with three jobs, and on release 1.0 the build
+took 1,388 s while other builds shared the machine.
+
+The single_error, link_error, link_error_data, group_empty, flist_error,
+flist_phantom, scrub, counter_saturate, fine_gate_saturate, fine_truncated,
+fine_truncated_readable and mixed tests cannot run on the netlist, because
+they write into the design through the hierarchical paths of
+``dv/tb/tb_paths.svh`` (the link RAM array, copies of LATENCY and WINDOW,
+the counters and GATED_HITS), and none of these exists as a variable in the
+netlist. The script points the six write paths (``TGR_LINK_WORD``,
+``TGR_LATENCY_COPY0``, ``TGR_ACTIVE_LATENCY_COPY1``,
+``TGR_ACTIVE_WINDOW_COPY2``, ``TGR_COUNTER`` and ``TGR_GATED_HITS``) at
+placeholders, and these tests fail on their placeholder check.
 
 Gate-level runs of ``tgr_quad``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1424,10 +1471,10 @@ receiver of the bonded lanes and the comparison with the standalone
 instances both read these probes, and the testbench checks that every chip
 instance has one, so the test cannot pass on this netlist as it is.
 
-The figures below were measured on the RTL as committed with this document,
-with ``NUM_CORES=2`` and three Verilator jobs, on a machine shared with
-other builds. Times come from the scripts and memory is the peak resident
-size under ``/usr/bin/time -v``.
+The figures below were measured on release 1.1, with ``NUM_CORES=2`` and
+three Verilator jobs, on a machine shared with other builds. Times come from
+the scripts and memory is the peak resident size under GNU ``time -v``. The
+synthesis of release 2.0 is given under Synthesis of ``tgr_quad``.
 
 ==========================================  ==============================  ==============================
 Figure                                      Value                           Measured by
@@ -1481,9 +1528,10 @@ Aggregator
 
 ``tgr_agg`` joins the lanes of the four instances in ``tgr_quad``. It is not
 part of ``tgr_top``, but the flow takes it against the same clock, reference
-flop and 30 % port budgets as the units of ``tgr_top``. At about 63,000
-cells it is above the 40,000 cells under which every unit of ``tgr_top``
-synthesizes, so it is laid out unit by unit. Its six units are the last
+flop and 30 % port budgets as the units of ``tgr_top``. At 65,620 cells
+(``make -C syn unit-synth UNITS=tgr_agg``) it is above the 40,000 cells
+under which every unit of ``tgr_top`` synthesizes, so it is laid out unit
+by unit. Its six units are the last
 entries of ``UNITS`` in ``syn/Makefile``, and ``make pnr`` takes them after
 the ten units of ``tgr_top``:
 
