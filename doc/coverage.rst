@@ -48,11 +48,13 @@ Every testbench is built with the flags of ``dv/run_tests.py``
 ``-CFLAGS -O1``) plus ``--coverage-line --coverage-user``. Each test runs with
 the seed and plusargs of its list entry and ``+verilator+rand+reset+2``.
 
-Any ``+crossings`` value above 20,000 is capped at 20,000. ``hit_loss_12``,
-``hit_loss_20`` and their extra seeds therefore run 20,000 crossings here
-instead of the 200,000 in the list, and ``lane_efficiency_op`` and its extra
-seeds 20,000 instead of 50,000. Their full-length runs belong to
-``make test``.
+Any ``+crossings`` value above 20,000 is capped at 20,000, so every entry
+of the list with a longer run takes 20,000 crossings here. These are
+``hit_loss_12``, ``hit_loss_20``, ``hit_loss_12_fine`` and
+``hit_loss_20_fine`` with their extra seeds, which the list runs for
+200,000 crossings, and ``lane_efficiency_op``, ``lane_efficiency_gate`` and
+``lane_load_fine_24`` with their extra seeds, which it runs for 50,000.
+Their full-length runs belong to ``make test``.
 
 Verilator line coverage places two kinds of point in the RTL. A block point
 counts how often a group of statements ran, and a branch point counts each arm
@@ -73,9 +75,16 @@ or branch and have no points.
 Results
 -------
 
-The figures below were measured by ``make coverage`` over the 147 tests of
-``dv/tests.list`` and ``dv/tests_top.list``, in the last ``.ci/run``. Every
-test passed except the two listed as known, whose coverage is counted too.
+On release 2.0, ``make coverage`` over the 203 tests of ``dv/tests.list``,
+in the ``.ci/run`` of this tree, gave 2,704 of 2,732 lines (99.0 %) and 870
+of 874 branch arms (99.5 %), with every one of the 41 cover points of the
+test plan hit and every item passed.
+
+The figures per file below come from an earlier run of ``make coverage``,
+in the ``.ci/run`` before release 1.1 was named, over the 147 tests of that
+time. Every test passed except the two listed as known, whose coverage is
+counted too. The scores per file of release 2.0 are not recorded in the
+repository.
 
 ==============================  ==================  ==================
 File                            Lines               Branch arms
@@ -121,7 +130,10 @@ Lines not reached
 -----------------
 
 No line or branch is excluded, and no waiver file is used. Every point that
-was never reached is counted as missed and listed below.
+was never reached is counted as missed. The points below were missed in the
+run before release 1.1. Release 2.0 leaves the same numbers unreached, 28
+lines and 4 branch arms, but its list of missed points is not recorded in
+the repository.
 
 ==============================  ==========  ==================================
 File                            Lines       Reason
@@ -165,6 +177,13 @@ labels in ``dv/coverage.sh``, and it passes when their sum is at least one. A
 cover point whose labels no test prints fails, as does a cover point in the
 test plan that has no mapping. Cover properties in the RTL are read from the
 merged database under their own labels.
+
+The test plan (Cover points in ``doc/test_plan.rst``) lists the 41 cover
+points of release 2.0 with their tests, and ``dv/coverage.sh`` maps each to
+its labels. The table below holds the 32 points of the run before release
+1.1 and their hits in that run. The hits of release 2.0 are not recorded
+point by point, and the nine points added since, the fine-time points and
+``Two frames held on a raw lane at a reset``, are not in it.
 
 =====================================================  =========================  ===========
 Cover point                                            Label                      Hits
@@ -213,10 +232,11 @@ Because the interface specification gives truncation as the only outcome of
 an uncorrectable link error in a walk, and the scoreboard rejects truncated
 events in every other test, ``truncated events`` is accepted for that point.
 
-In this run ``make coverage`` passed every one of its items, the cover
+In that run ``make coverage`` passed every one of its items, the cover
 points above included.
 
-The RTL holds three cover properties, all in ``tgr_alloc_group.sv``.
+The RTL holds three cover properties, all in ``tgr_alloc_group.sv``. Their
+hits below are those of the same run before release 1.1.
 
 ======================  ==========
 Cover property          Hits
