@@ -1411,7 +1411,8 @@ Targets
 -------
 
 These are the project's targets for ``tgr_quad``. They are measured by the
-tests of the ``tgr_quad`` testbench, and no result is recorded here yet.
+tests of the ``tgr_quad`` testbench, and their results are in the Bonded
+shared lanes section of ``README.md``.
 
 - Every frame of every source appears exactly once in the merged stream, in
   its source's order, unchanged except the source field, and frames are

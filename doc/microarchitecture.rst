@@ -594,8 +594,8 @@ stream, so the stamp ends there. ``tgr_alloc`` writes the ``hit_t``
 zero-extended into the 64-bit bank word and returns it on its read port.
 An entry sits in the sublist of its crossing, and the walk knows the
 crossing offset of every chain from the held row it walks, so the stamp
-is not needed after the ingress. The hit buffer, its banks and macros, the
-lists and the walks are those of release 1.0.
+is not needed after the ingress. The hit buffer, its banks and macros and
+the lists are those of release 1.0.
 
 Settings
 ~~~~~~~~

@@ -195,14 +195,16 @@ where they do. A read needs two more list entries than there are reads in
 flight, and the entries being read are still in the list, so with four
 entries a pool of three always has room for the read. Only the run with a
 pool of two exercises the pool room of a read. With five entries and a pool
-of three, a run of the model before the follow of the response register had
-explored more than 6.4 million states when it was stopped after 337 s.
+of three, a run outside ``make model``, of the model before the follow of
+the response register, had explored more than 6.4 million states when it
+was stopped after 337 s.
 
 The cycle model leaves out, in addition to the items of the message model,
 the walk credits: the walk advances in every cycle in which it gets the read
-port. It was cut down to this to finish within five minutes. A run of the
-earlier model, with link responses in the cycle after the read and with walk
-stalls, explored 1,673,350 states in 311 s. The walk has one read in flight
+port. It was cut down to this to finish within five minutes. A run of an
+earlier form of the model, with link responses in the cycle after the read
+and with walk stalls, which the repository never held, explored 1,673,350
+states in 311 s. The walk has one read in flight
 and reads its next link in the cycle the response arrives, whereas
 ``tgr_walk`` loads a chain again only in the cycle after its response and
 interleaves the chains of several walks. The uncorrectable link response is
@@ -224,8 +226,10 @@ ways, and the model does not check the RTL timing in these cases:
   write port, so that ``o_sw_valid`` is not withdrawn. The model moves the
   entry to the pool and loads the waiting splice as the new list.
 
-The list-path proofs of ``make formal`` run on the RTL and cover these
-timings to their depth.
+The list-path proofs of ``make formal`` (conservation, single allocation
+and the invariants, see ``doc/formal.rst``) check the RTL itself to their
+bounded depths, but none of their covers aims at either case, so they do
+not show that these timings are reached.
 
 Results
 -------
@@ -260,9 +264,9 @@ Check                           Constant set false    Error expected
                                                       free-list tail
 ==============================  ====================  ==========================
 
-To confirm that the checks can fail, faults were also tried once by hand on
-scratch copies, outside the script. With the pending-write test removed from
-the prefetch, the message model reports a prefetch read of a link not yet
+To confirm that the checks can fail, faults were also tried once on scratch
+copies of the models, outside the script. With the pending-write test
+removed from the prefetch, the message model reports a prefetch read of a link not yet
 written. With the decide no longer waiting for the append writes, the
 message model reports a free list that no longer matches its entries. The
 faults of the cycle model were run on the model with the request register.

@@ -248,12 +248,15 @@ when any row fails or when more than two rows are waived.
 Results
 -------
 
-The table was run against the RTL as committed with this page. The line
-numbers of seven rows (alloc, bucket and csr) were moved to follow their
-statements after edits above them, and those rows were run again. The line
-of ``m03`` (the free-count update of ``tgr_alloc_group``) was rewritten when
-the free-list sums were moved ahead of the link check, so ``m03`` left the
-table and ``m31`` was drawn in its place. The fine-time edits moved the
+The results table below was measured on release 2.0 by ``make mutants`` in
+the ``.ci/run`` of this tree, which gave 55 of 55 rows: 53 killed and 2
+proved equivalent, none waived. The runs that follow were made as rows were
+drawn and moved. The line numbers of seven rows (alloc, bucket and csr)
+were moved to follow their statements after edits above them, and those
+rows were run again. The line of ``m03`` (the free-count update of
+``tgr_alloc_group``) was rewritten when the free-list sums were moved ahead
+of the link check, so ``m03`` left the table and ``m31`` was drawn in its
+place. The fine-time edits moved the
 statements of 22 rows of the seven changed units, and their lines were moved
 with them. For ``m08`` and ``m11`` the move changes the planted line. With
 the old numbers, ``m08`` would have gone into the hit branch of the packer in
@@ -291,11 +294,11 @@ before the move.
 The 19 rows of ``walk``, ``evb`` and ``csr`` were run again on the changed
 RTL with ``bash dv/mutants/run.sh --units "walk evb csr" --jobs 2`` and
 ``TGR_BUILD_JOBS=1``, and every one was killed. The other units were not
-changed by the edit, and their figures are those of the last full run.
-``m63`` was run alone on the RTL that counts every repaired copy, with
-``bash dv/mutants/run.sh --table FILE``, and was killed by ``trig``. Every
-row is killed except ``m19`` and ``m48``, which were proved equivalent. No
-row is waived.
+changed by the edit. ``m63`` was run alone on the RTL that counts every
+repaired copy, with ``bash dv/mutants/run.sh --table FILE``, and was killed
+by ``trig``. The full run of ``make mutants`` on release 2.0 then killed
+every row except ``m19`` and ``m48``, which were proved equivalent. No row
+is waived.
 
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived
