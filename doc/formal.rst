@@ -275,10 +275,13 @@ checks its properties inside ``always_ff`` blocks, which sample at the clock
 edge, so a check or cover reported in step ``S`` is about the state of cycle
 ``S - 1``, counting the reset cycle as 0, and a depth of ``N`` checks the
 states up to cycle ``N - 2``. The run times
-below were measured by ``make formal`` with two jobs in parallel, on a shared
-machine while layout runs loaded it to a load average of 14.5 to 17.7. The
-whole run took 6 minutes, and the twins include their Verilator build. The
-last column repeats, for comparison, a run of the same tasks made one task at
+below were measured on release 1.0 by ``make formal`` with two jobs in
+parallel, on a shared machine while layout runs loaded it to a load average
+of 14.5 to 17.7. The whole run took 6 minutes, and the twins include their
+Verilator build. On release 2.0, in the ``.ci/run`` of this tree at a load
+average of about 5, ``conservation`` took 69 s of its 480 s time-out, the
+longest of the list-path tasks. The other list-path times of release 2.0
+are not recorded. The last column repeats, for comparison, a run of the same tasks made one task at
 a time with ``make -C formal`` at a load average of 11 to 15, before the
 prefetch request was registered and the link error input was added.
 
@@ -372,8 +375,10 @@ the count of passed and failed tasks.
 
 The task is not part of ``make formal``, because it alone takes longer than
 the ten minutes that the whole run may take. The figures below were measured
-by ``make formal-deep`` at a load average of 7.4 to 14.3, right after the run
-of ``make formal`` above. The whole target took 14 minutes 15 seconds.
+on release 1.0 by ``make formal-deep`` at a load average of 7.4 to 14.3,
+right after the run of ``make formal`` above. The whole target took 14
+minutes 15 seconds. No time of ``make formal-deep`` on release 2.0 is
+recorded.
 
 =================  =====  =====  ===============  ==========  ======
 Task               Mode   Depth  Engine           Last cover  Time
@@ -708,11 +713,15 @@ because at full depth each took more than a third of its time-out, and
 ``header_order`` reached it on a heavily loaded machine (see Run times and
 time-outs).
 
-The run times below were measured by ``make formal`` and ``make
+The run times below were measured before release 1.0, on the trigger path
+before the link response register, by ``make formal`` and ``make
 formal-deep``, each with two jobs in parallel, on a shared machine while two
 layout runs loaded it. The load average was 8.5 to 11 during ``make formal``
 and 8.1 to 12.5 during ``make formal-deep``. The twins reused the
 Verilator build of the run before, in which they took 32 s with the build.
+On release 2.0, in the ``.ci/run`` of this tree at a load average of about
+5, ``header_order`` (result ``trig_header_order``) took 109 s of its 540 s
+time-out. The other trigger-path times of release 2.0 are not recorded.
 
 =================  =====  ============  ===============  ================  ======
 Property           Mode   Depth         Engine           Target            Time
@@ -755,7 +764,7 @@ whole served-trigger queue in its cone did not return: yices ran for eight
 minutes at depths 1 to 8, bitwuzla for five minutes at depth 4 and
 boolector for two minutes at depth 1 before they were stopped. For
 ``trailer_bound`` the induction found states outside the reachable set that
-the thirteen invariants do not exclude, the first being a walk message for a
+the thirteen invariants written then do not exclude, the first being a walk message for a
 held row with no references left. Excluding them needs a count of the
 references of every held row across the served-trigger queue, the expire's
 close queue and the walk messages, and a record of the held rows written
@@ -988,12 +997,16 @@ span_three         bond_1_deep  27    A frame leaves over three rounds,
 Results
 ~~~~~~~
 
-The run times below were measured by the result targets of ``make formal``
-for these tasks, two jobs in parallel, on the shared machine with three
-layout runs (load average 16 to 19). They took 6 minutes 36 seconds in all.
-The chain task and ``agg_bond_1_deep`` were run with ``sby`` alone, two
-tasks at a time, at the same load, and ``agg_covers_deep`` by its result
-target.
+The run times below were measured before release 1.1 was named, by the
+result targets of ``make formal`` for these tasks, two jobs in parallel, on
+the shared machine with three layout runs (load average 16 to 19). They took
+6 minutes 36 seconds in all. The tasks ``chain`` and ``bond_1_deep`` of
+``formal/aggpath.sby``, which ``make formal-deep`` now runs as ``agg_chain``
+and ``agg_bond_1_deep``, were run with ``sby`` alone, two tasks at a time,
+at the same load, and ``agg_covers_deep`` by its result target. On release
+2.0, in the ``.ci/run`` of this tree at a load average of about 5,
+``agg_bond_4`` took 172 s of its 540 s time-out. The other times of these
+tasks on release 2.0 are not recorded.
 
 ================  ======  ======  ===============  ======  ======
 Task              Mode    Depth   Engine           Result  Time
@@ -1253,15 +1266,20 @@ tasks of ``make formal``, and
 task of ``make formal`` should take no more than about a third of its
 time-out when it runs on a lightly loaded machine, so that a loaded
 CI machine still finishes it.
-No lightly loaded machine was at hand for the figures of this section, so
-every one of them was measured under load, which can only lengthen a run.
+Up to release 1.1 no lightly loaded machine was at hand for the figures of
+this section, so every one of them was measured under load, which can only
+lengthen a run. On release 2.0 the ``.ci/run`` of this tree ran at a load
+average of about 5, and the slowest tasks of ``make formal`` took 172 s of
+540 s (``agg_bond_4``), 109 s of 540 s (``trig_header_order``) and 69 s of
+480 s (``conservation``). The other figures of this section were measured
+on release 1.0 or before it.
 
-With ``abc bmc3`` at depth 32, ``header_order`` took 285 s on a lightly
-loaded machine, and it reached its time-out after step 30 in a run of ``make
-formal`` at a load average of 16 to 18. ``trailer_bound`` at depth 44 took
-204 s and 379 s in the same two runs. The table below compares ``make
-formal`` before and after the trigger-path tasks were changed, on this
-machine with two layout runs. The first run took 8 minutes 12 seconds at a
+With ``abc bmc3`` at depth 32, ``header_order`` took 285 s in an earlier
+run, and it reached its time-out after step 30 in a run of ``make formal``
+at a load average of 16 to 18. ``trailer_bound`` at depth 44 took 204 s and
+379 s in the same two runs. The table below compares ``make formal`` before
+and after the trigger-path tasks were changed, on a machine with two layout
+runs. The first run took 8 minutes 12 seconds at a
 load average of 6 to 15.6, which rose to about 15 while the trigger-path
 tasks ran. The second took 5 minutes 34 seconds at 8.5 to 11. A third run
 of the same tasks, at a load average of 6 to 9, took 4 minutes 17 seconds,
@@ -1308,9 +1326,9 @@ depth, and depth 32 runs in ``make formal-deep``. On ``trailer_bound`` no
 engine finished within 180 s, and no depth below 43 checks the bound, so
 the task runs only in ``make formal-deep``, with ``abc bmc3``.
 
-``make formal-deep`` took 14 minutes 15 seconds at a load average of 7.4 to
-14.3, right after the run of ``make formal`` given under Results of the list
-path, which took 6 minutes at 14.5 to 17.7. The covers task runs before
+On release 1.0, ``make formal-deep`` took 14 minutes 15 seconds at a load
+average of 7.4 to 14.3, right after the run of ``make formal`` given under
+Results of the list path, which took 6 minutes at 14.5 to 17.7. The covers task runs before
 ``conservation_deep`` and is timed on its own. Before the covers were
 added, the target took 7 minutes 19 seconds at 8.1 to 12.5.
 
@@ -1330,4 +1348,5 @@ bitwuzla was the fastest (see Conservation through the list-path states).
 ``conservation_deep`` at depth 14 took a third of its time-out. The closest
 to its time-out in ``make formal`` is ``conservation``, which took 326 s of
 its 480 s at a load average of 16 to 18 on the design before the last
-changes to ``tgr_alloc``, and 114 s at 14.5 to 17.7 on the present design.
+changes to ``tgr_alloc``, 114 s at 14.5 to 17.7 on release 1.0 and 69 s at
+about 5 on release 2.0.
