@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who
-had only the requirements and the plan. A second review of the plan followed
-later. Each row below is a fault that a reviewer showed with a concrete case,
-the fix now in the design, and the test or run that covers it. Test names are
+Before any RTL was written, concrete cases were worked through the design
+and checked against the requirements, and a second pass over the design
+followed later. Each row below is a fault shown with a concrete case, the
+fix now in the design, and the test or run that covers it. Test names are
 those of ``dv/tests.list`` (``make test``) unless stated. Where a covering
 test does not exist yet, the row says so, and the known-issues list in the
 README carries it.
@@ -123,8 +123,9 @@ Second review
      - Data corruption
      - Each copy is its own instance marked ``keep_hierarchy`` with its
        register marked ``keep``.
-     - ``prim`` (vote and scrub in RTL); ``make synth`` counts three
-       copies of every bit of the eight voted registers in the netlist
+     - ``prim`` (vote and scrub in RTL); ``make synth`` checks three copies
+       of every bit of each voted register in the netlist (12
+       ``tgr_tmr_reg`` instances in the RTL of ``tgr_top``)
    * - S2
      - An uncorrectable link cuts a free list while six records and a CLOSE
        wait in the group stream. The sixth record finds no entry and blocks
@@ -213,8 +214,10 @@ cases before the list units were written.
 Implementation review
 ---------------------
 
-The unit constraints were reviewed against the timing of the assembled top
-after the units had been laid out.
+After the units had been laid out, the unit constraints were checked
+against the timing that an assembled top needs, from the routed port
+reports of the units with ``make -C syn pnr-sta`` and ``make -C syn
+boundary``. ``tgr_top`` itself has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -264,8 +267,9 @@ after the units had been laid out.
      - ``alloc_stream`` (one allocation a cycle per group for 2,500
        cycles); ``alloc``; ``bucket_random``; ``walk``; the list-path
        tests and proofs; ``group_pipeline`` model; ``walk_rate``;
-       ``make -C syn boundary`` (the four chains fit, the tightest by
-       +24.8 ps)
+       ``make -C syn boundary`` (the tightest of the four chains has a
+       margin of +387.8 ps on release 1.1 and @@BOUNDARY@@ on release
+       2.0)
    * - I3
      - With the two reads in flight of I2, ``o_pf_valid`` of
        ``tgr_alloc`` compares the list length with a bound that depends on
@@ -281,15 +285,15 @@ after the units had been laid out.
        flop equals the old rule in every cycle.
      - ``alloc_stream``; ``listpath_appends``; ``listpath_rw_per_cycle``;
        ``group_pipeline`` model; ``make formal-deep`` (cover
-       ``f_pf_taken``); ``make -C syn boundary`` (the chain fits by
-       +604.7 ps)
+       ``f_pf_taken``); ``make -C syn boundary`` (a margin of +604.7 ps on
+       release 1.1 and @@BOUNDARY@@ on release 2.0)
 
 Bonded shared lanes
 -------------------
 
-The plan for ``tgr_agg`` and ``tgr_quad`` was reviewed before their RTL was
-written, by a reviewer who had only the requirements and the plan. Row B6
-was found later, by the load tests of ``tgr_quad``, and row B7 by the
+Before the RTL of ``tgr_agg`` and ``tgr_quad`` was written, their design
+was checked against the requirements with concrete cases in the same way.
+Row B6 was found later, by the load tests of ``tgr_quad``, and row B7 by the
 boundary check of the routed units.
 
 .. list-table::
@@ -357,11 +361,12 @@ boundary check of the routed units.
      - ``agg_core_reset``; ``quad_agg_reset``
    * - B6
      - Bonded, N = 1, 3 hits per crossing per instance, one trigger per 20
-       crossings, WINDOW 4. The plan priced a hit at 0.5 data blocks, but
-       the event format costs about 0.69 (31,726 data blocks for 46,052
-       hits), so four events bring about 41 blocks per trigger for 40
-       slots. Trigger bursts fill the 32-entry trigger queues and 9 to 33
-       triggers per instance are skipped on two of three seeds.
+       crossings, WINDOW 4. The design before its RTL priced a hit at 0.5
+       data blocks, but the event format costs about 0.69 (31,726 data
+       blocks for 46,052 hits), so four events bring about 41 blocks per
+       trigger for 40 slots. Trigger bursts fill the 32-entry trigger
+       queues and 9 to 33 triggers per instance are skipped on two of
+       three seeds.
      - Target miss
      - The N = 1 load point is 2 hits per crossing per instance, about 30
        blocks per trigger or 75 % of the lane. The targets give the cost
@@ -374,9 +379,9 @@ boundary check of the routed units.
        runs through the reset logic of ``tgr_lane`` and the routing of
        ``tgr_agg_src`` into the lane registers of ``tgr_agg_bond`` in the
        same cycle, and through the source ready back into ``tgr_lane`` and
-       ``tgr_csr``. The plan passes an instance block to its lane through
-       one register stage, and 16 chains of the routed units miss 480 MHz
-       by up to 488.9 ps.
+       ``tgr_csr``. The design before its RTL passed an instance block to
+       its lane through one register stage, and 16 chains of the routed
+       units missed 480 MHz by up to 488.9 ps.
      - Target miss
      - Every block enters ``tgr_agg`` through an input stage of two
        registers whose ready comes from a flop, and each level is seen
@@ -392,10 +397,10 @@ boundary check of the routed units.
 Fine time and time gate
 -----------------------
 
-The plan of the fine time and the time gate was reviewed before its RTL, by
-a reviewer who had the requirements and the whole plan. The reviewer worked
-cases through the new settings, the gate and the event format, and through
-their joins with the instance and the bonded lanes.
+Before the RTL of the fine time and the time gate was written, their design
+was checked against the requirements by working cases through the new
+settings, the gate and the event format, and through their joins with the
+instance and the bonded lanes.
 
 .. list-table::
    :header-rows: 1
