@@ -376,20 +376,20 @@ holds in flight. A READBACK write that finds the frame queue full answers
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make test``. The efficiency figures come
-from the tests lane_efficiency_op, lane_efficiency_op_seed2 and
-lane_efficiency_op_seed3.
+The figures below were measured on release 2.0 by ``make test``. The
+efficiency figures come from the tests lane_efficiency_op,
+lane_efficiency_op_seed2 and lane_efficiency_op_seed3.
 
-====  ==========  ==============  =============  =======  ====  ======
-Seed  Efficiency  Blocks counted  Most triggers  Skipped  Lost  Result
-                                  waiting
-====  ==========  ==============  =============  =======  ====  ======
-28    96.94 %     84,211          14             0        0     pass
-29    96.94 %     84,701          16             0        0     pass
-30    96.92 %     86,997          17             0        0     pass
-====  ==========  ==============  =============  =======  ====  ======
+====  ==========  ==============  =======  ====  ======
+Seed  Efficiency  Blocks counted  Skipped  Lost  Result
+====  ==========  ==============  =======  ====  ======
+28    96.58 %     85,567          0        0     pass
+29    96.63 %     87,760          0        0     pass
+30    96.54 %     84,247          0        0     pass
+====  ==========  ==============  =======  ====  ======
 
-"Blocks counted" are the blocks taken while event data waits.
+"Blocks counted" are the blocks taken while event data waits. At most 18
+triggers were waiting on any of the three seeds.
 
 The header latency figures come from latency_target (LATENCY 16) and
 latency_target_500 (LATENCY 500), in cycles. The requirement is 120 cycles.
@@ -729,23 +729,27 @@ for the same test is reported as known. The logs are named
 ``build/test/logs/mixed_sweep_seedN.log``. To repeat a seed, you run the
 binary with ``+test=mixed +crossings=20000 +verilator+seed+N``.
 
-One seed of 20,000 crossings takes 15 to 35 s on an idle machine. The test
+One seed of 20,000 crossings took 15 to 35 s on an idle machine before
+release 1.0. The test
 list runs 14 seeds in ``make test``: 28, 29 and 30, and the eleven seeds that
 first failed on the close-reference check described below.
 
 Results of the mixed test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-===========================  =========  ====================  ===================================
-Seeds                        Crossings  Result                Measured by
-===========================  =========  ====================  ===================================
-1 to 100, first RTL          20,000     89 passed, 11 failed  ``make regress SEEDS=100``
-1 to 100, check widened      20,000     100 passed            ``make regress SEEDS=100``
-101 to 400, check widened    20,000     299 passed, 1 failed  ``make regress FIRST_SEED=101
-                                                              SEEDS=300``
-1 to 60, RTL as committed    20,000     60 passed             ``make regress SEEDS=60``
-28 to 30 and the eleven      20,000     all passed            ``make test``
-===========================  =========  ====================  ===================================
+=============================================  =========  ====================  ===================================
+Seeds                                          Crossings  Result                Measured by
+=============================================  =========  ====================  ===================================
+1 to 100, first RTL, before release 1.0        20,000     89 passed, 11 failed  ``make regress SEEDS=100``
+1 to 100, check widened, before release 1.0    20,000     100 passed            ``make regress SEEDS=100``
+101 to 400, check widened, before release 1.0  20,000     299 passed, 1 failed  ``make regress FIRST_SEED=101
+                                                                                SEEDS=300``
+1 to 60, before release 1.0                    20,000     60 passed             ``make regress SEEDS=60``
+401 to 500, release 1.0                        20,000     100 passed            ``make regress FIRST_SEED=401
+                                                                                SEEDS=100``
+1 to 100, release 2.0                          20,000     100 passed            ``make regress SEEDS=100``
+28 to 30 and the eleven, release 2.0           20,000     all passed            ``make test``
+=============================================  =========  ====================  ===================================
 
 The sweeps of seeds 1 to 400 ran before the descriptor skid buffer was
 added to ``tgr_trig``. In the sweep of seeds 101 to 400, seed 185 failed on
@@ -923,9 +927,10 @@ would need.
        space and its stream, with the records already steered to it and
        room for one close marker, is not full. steer_most_free runs
        group_empty with the assertion, so that one group holds a few
-       entries while the others hold thousands. On seed 36 it judges 9,937
-       choices, 2,972 of which leave out an able group by its rank and 688
-       skip a full stream, with no failure.
+       entries while the others hold thousands. Before release 1.0, on seed
+       36 (its entry in ``make test``), it judged 9,937 choices, 2,972 of
+       which left out an able group by its rank and 688 skipped a full
+       stream, with no failure.
      - The documents fix neither the cycle of the ranking, nor that of the
        stream state, nor the order of equal groups, so the assertion accepts
        any lag from 1 to 3 cycles for each, a record entering a stream in
@@ -935,10 +940,11 @@ would need.
        The arbiter's side of the rule (no more grants than able groups)
        cannot be seen at the ports; group_empty checks that no record is
        lost while a group has room. The assertion is on only in
-       steer_most_free. With ``+steer_check`` added, smoke, random,
-       buffer_full, flist_phantom, counters_clear, hit_loss_20 (20,000
-       crossings), group_empty
-       (seeds 1 and 33) and mixed (seeds 28, 29, 30 and 52) pass as well.
+       steer_most_free. Before release 1.0, in runs outside the test list
+       with ``+steer_check`` added, smoke, random, buffer_full,
+       flist_phantom, counters_clear, hit_loss_20 (20,000 crossings),
+       group_empty (seeds 1 and 33) and mixed (seeds 28, 29, 30 and 52)
+       passed as well.
        The netlist build leaves it out.
    * - Alloc runs four groups of 4,096 entries, each with its own free list
      - buffer_capacity, buffer_full, hit_loss_12, hit_loss_20
@@ -982,8 +988,10 @@ would need.
        cycles before, and the test fails on a follow without such a read and
        on a read of the head while a prefetch read is in flight. alloc also
        prints the allocations a cycle while walk link reads take the port in
-       0, 50 and 100 % of cycles with alternating priority. No limit is set,
-       and seeds 1 to 8 gave 1.00, 0.75 to 0.78 and 0.50.
+       0, 50 and 100 % of cycles with alternating priority. No limit is set.
+       Before release 1.0, seeds 1 to 8 gave 1.00, 0.75 to 0.78 and 0.50
+       (``python3 dv/run_tests.py --seeds 8 alloc``, which is not a make
+       target).
    * - Bucket keeps a 512-crossing directory of four sublists per crossing
        (head, tail, count)
      - hit_loss_12, lane_efficiency_op, latency_target_500, latency_change
@@ -1215,15 +1223,18 @@ would need.
    * - CSR keeps the configuration in three voted, scrubbed copies
      - scrub
      - Copy 0 of the programmed LATENCY is upset for one cycle, once in a
-       quiet cycle and once in the cycle of a BCR loading a new LATENCY. The
-       copy must be repaired, LATENCY must read the programmed value,
-       SCRUBBED must count each upset once, and events must follow the
-       programmed LATENCY. SCRUBBED must read 0 in every other test.
-     - Only copy 0 of the programmed LATENCY is upset at the top level. The
-       other programmed registers, copies 1 and 2 and the active LATENCY and
-       WINDOW are upset only in unit tests (trig for an active LATENCY copy,
-       prim for the voted register). A top-level test would need a path to
-       each copy in ``dv/tb/tb_paths.svh`` and the same checks for each.
+       quiet cycle and once in the cycle of a BCR loading a new LATENCY, and
+       then copy 1 of the active LATENCY and copy 2 of the active WINDOW in
+       one cycle. Every copy must be repaired, LATENCY must read the
+       programmed value, SCRUBBED must count each repaired copy once (1, 2
+       and then 4), and events must follow the programmed LATENCY. SCRUBBED
+       must read 0 at the end of every other test.
+     - At the top level only these three copies are upset. One copy of each
+       of the other programmed registers is upset only in the unit test
+       csr, the other active copies and the active fine-time settings only
+       in trig, which also upsets three active registers in one cycle, and
+       the vote itself in prim. A top-level test would need a path to each
+       copy in ``dv/tb/tb_paths.svh`` and the same checks for each.
    * - CSR changes to LATENCY and WINDOW take effect at the next BCR
      - latency_change, meet_config_bcr, meet_bcr_schedule, apb_reset,
        cal_trigger, latency_target, scrub, core_reset_bcid
@@ -1310,9 +1321,10 @@ would need.
        it was lost at the cut. The cycles in
        which group 0 reports no free entry are counted through
        ``dv/tb/tb_paths.svh`` and printed.
-     - Group 0 reported no free entry in only 0 to 21 cycles of a run (seeds
-       1 to 3 and 33), so a record offered while a group is completely empty
-       is rare. The ports cannot show the fill of a group.
+     - Before release 1.0, group 0 reported no free entry in only 0 to 21
+       cycles of a run (seeds 1 to 3 and 33), so a record offered while a
+       group is completely empty is rare. The ports cannot show the fill of
+       a group.
        listpath_group_empty runs group 0 out of entries with the testbench
        steering instead of ``tgr_ingress``, and the unit test ingress checks
        that records go only to groups with free entries.
@@ -1491,6 +1503,205 @@ A core reset restarts the BCID and the L1ID at 0, so the model checks the
 header BCID and L1ID of every trigger from the reset on, also before the first
 BCR and ECR.
 
+Unit and list-path tests
+------------------------
+
+The unit benches in ``dv/prim`` and ``dv/unit`` drive one unit, or a few,
+through its own ports and check it against a model of the bench. The
+list-path bench ``dv/listpath/tb_listpath.sv`` joins ``tgr_alloc``,
+``tgr_bucket`` and ``tgr_expire`` as ``tgr_top`` does, steers records to
+the groups like the ingress and walks the held lists with a model of the
+walk. It checks every operation, decide result, splice, link read and walk
+step against its list model, and every test ends by closing all crossings
+and checking that every entry came back to the free lists, except those
+counted as leaked. The bench tests of ``tgr_agg`` in ``dv/agg`` are listed
+in ``dv/agg/README.md``, and the raw mode of ``tgr_lane`` (lane_raw) under
+Bonded shared lanes.
+
+======================  ======================================================
+Test                    What it drives and checks
+======================  ======================================================
+prim                    ``tgr_fifo`` against a queue with a reset in
+                        mid-traffic, ``tgr_skid`` for order, loss, hold and
+                        throughput, the grants and picks of ``tgr_rr_multi``
+                        against a reference and its wait bound, the SECDED
+                        encoder against the bench's own parity equations
+                        with every single-bit flip corrected and sampled
+                        double flips detected, the RAM wrappers at six sizes
+                        against a memory model, and the voted register with
+                        one copy upset (vote, mismatch flag and repair at the
+                        next edge)
+prim_asap7              prim with ``TGR_ASAP7`` and the macro models, so that
+                        the RAM wrappers tile ``fakeram_256x64`` and
+                        ``fakeregfile_128x64``
+ingress                 60,000 cycles of random records, strobes, BCRs,
+                        closes and free counts, with a core reset at cycle
+                        35,000 while records wait in the streams: every
+                        record delivered once with its hit, fine time and
+                        crossing, no late record delivered, no record after
+                        its close marker or to a group without free entries,
+                        the late and no-free counts against the bench's own
+                        judging of stamps, close markers in every stream in
+                        order, ``o_cg_ready`` low in reset, at most four
+                        grants a cycle, at least 3.9 stream items a cycle
+                        while every group has room, and a stalled stream head
+                        held stable
+alloc                   ``tgr_alloc`` with a bucket model that answers each
+                        link read two cycles after its grant: random records,
+                        closes, returned lists and walk reads, uncorrectable
+                        responses that cut every free list, a full buffer
+                        until records drop, one entry returned into the full
+                        buffer and allocated, every entry returned with exact
+                        free counts, the allocation rate at walk link reads
+                        in 0, 50 and 100 % of cycles, every free entry
+                        allocated exactly once with no record waiting, and
+                        random traffic with uncorrectable responses after a
+                        reset; every operation is checked against the stream
+                        order, every splice against its link write and every
+                        hit read back against its record
+alloc_small             alloc at the reduced size (``TGR_SMALL``, four groups
+                        of eight entries)
+alloc_stream            every fresh entry used up, one list of 2,048 entries
+                        returned to each group, then a record for every group
+                        in every cycle for 1,500 cycles with no walk reads
+                        and 1,000 more while short lists are spliced to the
+                        tail: a record taken in every cycle
+bucket_random           20,000 cycles of random appends, decides, splice
+                        writes and link reads against a directory and link
+                        model, many of them reads that meet a write of their
+                        word, then single and double bit flips, the error
+                        counts of awaited and walk responses, follows of an
+                        uncorrectable response, late follows after a walk
+                        read, an idle cycle, an uncorrectable response and a
+                        read that was not performed, the directory cleared by
+                        a reset, and an append and a close of one crossing 1
+                        to 4 cycles apart
+expire_directed         an untriggered close spliced back, a triggered close
+                        with two references, a truncation sent twice and
+                        counted once, a reused held row starting clean, a
+                        catch-up burst of one close a cycle, splice
+                        back-pressure with releases and closes mixed, and
+                        closes held on a full splice queue
+walk                    ``tgr_walk`` with ``tgr_evb``: 300 served and skipped
+                        events over lists of up to 8 entries, with single and
+                        double link errors, the gate on in three events in
+                        four, random grants and output stalls: every header,
+                        every hit as a set per event, the trailer count,
+                        flags and tag, the truncation messages, the held rows
+                        released, and the gated count against the gated hits
+walk_rate               one chain of 500 entries in group 0, then four in one
+                        walk, with every read granted and every item taken:
+                        the link reads of group 0 per cycle (see Requirements
+                        and their tests)
+walk_gate               walk with the gate on in every event and lists of up
+                        to 12 entries, 500 events
+trig                    the crossing state after every strobe and the
+                        decision, descriptor, close and held row of every
+                        trigger against the bench's model, before and after
+                        synchronization, with a calibration trigger and a
+                        TRIG on one strobe, two BCRs 20 crossings apart,
+                        LATENCY 16 to 500 and back, a stalled event builder,
+                        busy held rows, WINDOW 1 and 2, core resets, fine-time
+                        settings changed at BCR strobes with triggers
+                        waiting, and upsets of one active LATENCY copy, one
+                        active fine-time copy and three active registers in
+                        one cycle (three repairs)
+enc                     400 random events and the hitmap 0x01 example with
+                        both fine-time flags clear, then the throughput with
+                        the output always ready and with it stalled: every
+                        word against the bench's own coding, and every hit
+                        decoded back
+enc_long                the longest code, 69 bits, from every bit position of
+                        a word, back to back and under back-pressure
+enc_mixed               both formats back to back: the hitmap 0x01 example in
+                        each, 400 random events with random flags under
+                        back-pressure, alternating formats at full rate and
+                        random output stalls
+enc_split_stall         200 events with the fine time, half of whose hits
+                        have the longest code, with the output stalled in
+                        bursts, so that split codes wait on a full output
+                        queue
+lane                    idles after reset, events under random stalls with
+                        service frames, the spacing of service frames with
+                        data waiting, a frame on an idle lane, PRBS mode
+                        entered and left at random points of the event
+                        stream, and a core reset with a header held by a
+                        stalled lane: every block descrambled and checked
+                        against the words and frames that waited
+csr                     reset values, every programmed register inside and
+                        outside its range, the fine-time ranges, read-only
+                        and unmapped addresses, STATUS and the sticky
+                        free-list error, counters and COUNTER_CLEAR,
+                        GATED_HITS with one and several hits a cycle, its
+                        saturation and a clear while it counts, LEAKED
+                        saturated, the readback queue until full, readback of
+                        the fine-time registers, one copy of each programmed
+                        register repaired, monitor frames and their skip on a
+                        full queue, and ``i_presetn`` alone with an access in
+                        the first cycle after it
+agg_src                 ``tgr_agg_src`` against a model: conforming frames
+                        under random stalls, the start level, directed and
+                        random protocol errors, source resets in and around a
+                        frame, the independent path and routes, random
+                        routes, resets and stalls, and a core reset
+agg_bond                ``tgr_agg_merge`` and ``tgr_agg_bond``: independent
+                        lanes, bonded rounds at N = 1, 2 and 4 with growth and
+                        shrink inside the stream, bonded PRBS, sparse
+                        arrivals and core resets, with marker and PRBS rounds,
+                        the merged stream and its counter pulses checked
+agg_mode                the commands of ``tgr_agg_mode`` against an expected
+                        list for the recovery toward either mode, Enter,
+                        resize and PRBS steps, MODE written during a step and
+                        random MODE writes
+agg_csr                 reset values, programmed registers inside and outside
+                        their range, every legal MODE and the others refused,
+                        read-only and unmapped addresses, STATUS, counters and
+                        COUNTER_CLEAR, MARKER_ROUNDS saturated, one copy of
+                        each register repaired, and a second reset
+listpath_appends        one record a cycle per group into one crossing, in
+                        four rounds of 300, 200, 500 and 3,600 records per
+                        group with 2, 0, 4 and 1 references: at least half
+                        of the records appended on consecutive cycles, and a
+                        record held back with entries free in no more than
+                        one cycle for 20 records
+listpath_close_cycle    records pushed in the cycle of their crossing's
+                        close, with triggers, for 8,000 cycles: every such
+                        record found in its crossing's list
+listpath_group_empty    group 0 run out of entries twice, with no crossing
+                        closing: no record goes to group 0 for 1,000 cycles
+                        while each other group takes at least 100
+listpath_full_splice    every group filled until it has no free entry, a
+                        one-entry list spliced under waiting records, then 24
+                        lists spliced while the free lists drain: the waiting
+                        records allocated, and at least one splice taken at a
+                        free count of 0 or 1
+listpath_rw_per_cycle   records in half the cycles of every group, with one
+                        reference per crossing, on fresh and then on
+                        free-list entries: walk reads lost to bank conflicts
+                        under 5 % in every group, and a prefetch read that
+                        follows the response register
+listpath_random         20 phases of 2,000 cycles with random record rates,
+                        old records, close lags, crossing lengths, trigger
+                        rates, references and walk, held-row and message
+                        rates (seed 6)
+listpath_random_seed7   listpath_random on seed 7
+listpath_flist_error    every entry of group 1 cycled through the free list,
+                        then two bits flipped in the link of the 25th entry
+                        of its free list: the cut, the free-list error pulse,
+                        an uncorrectable response, records dropped behind the
+                        cut and leaked entries counted
+listpath_flist_phantom  in groups 1 and 2 in turn, one bit flipped in the
+                        link of the 21st free-list entry and two in the 25th,
+                        and one, then two, in the 26th, behind the cut: a
+                        prefetch read of that word that the bucket does not
+                        perform, and CORRECTED and UNCORRECTABLE pulses for
+                        exactly the words used
+listpath_walk_trunc     two bits flipped in the link of the 41st entry of a
+                        held list of group 2 with two references: the walk
+                        truncated there, the entries behind the bad link
+                        counted as leaked, and an uncorrectable response
+======================  ======================================================
+
 Fine time and time gate
 -----------------------
 
@@ -1628,8 +1839,8 @@ instance lane models and reads the four lanes through the receiver model
 ``tb_bond_rx``, which descrambles every lane, applies a skew of 0 to 7 blocks
 per lane, aligns on the markers, destripes, removes idles and markers and
 splits the frames by source. ``dv/agg/README.md`` lists its tests. The
-designers' own benches ``agg_src``, ``agg_bond``, ``agg_mode`` and
-``agg_csr`` check single units against models of their own.
+unit benches ``agg_src``, ``agg_bond``, ``agg_mode`` and ``agg_csr`` check
+single units against models of their own (see Unit and list-path tests).
 
 The top-level bench of ``tgr_quad`` (``dv/quad``) drives four matrices, one
 fast-command source and the APB port, feeds the frames that ``tb_bond_rx``
@@ -1654,6 +1865,13 @@ quad_load_n1/n2/n4             the three load points, three seeds each: no trigg
                                least 95 %
 quad_load_n1_hits3             N = 1 at 3 hits per crossing, over the lane's
                                capacity, three seeds (B6); two are known misses
+quad_load_n1_gate              the N = 1 load point with SEND and GATE set and a
+                               gate of 512 from 256, three seeds: no trigger
+                               skipped or lost, no record lost, every hit received
+                               with its fine time compared, hits gated in every
+                               instance, slot efficiency of at least 95 % (F3, F7)
+quad_load_n2_gate              the same at the N = 2 load point
+quad_load_n4_gate              the same at the N = 4 load point
 quad_latency                   first and later headers of a trigger on an idle chip
                                at N = 1, 2 and 4
 quad_raw_latency               header latency of a standalone instance in raw mode
