@@ -374,8 +374,10 @@ of ``tgr_alloc``) and group 0 of a packed ``[NUM_GROUPS-1:0]`` port the
 lowest (``o_spl_list[36:0]`` of ``tgr_expire``). The reports do not show
 this numbering, so the script states the rule once and reads the form of
 each range from the port declaration in the unit's RTL. The rule was
-confirmed by reading a small module with both kinds of array port through
-Yosys with the slang front end of the flow. The width of a group is the
+checked once, outside the make targets, by reading a small module with both
+kinds of array port through Yosys with the slang front end of the flow.
+That module and its command are not kept in the repository, so the check
+cannot be repeated from the tree. The width of a group is the
 number of bits in the report divided by ``NUM_GROUPS``. A chain with a
 paired crossing fails when a report does not hold whole groups, when the
 two sides differ in group width, or when a port and its net in ``tgr_top``
