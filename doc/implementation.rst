@@ -313,7 +313,7 @@ line. Before clock-tree synthesis every latency is 0 ps, as
 report and copies it to ``syn/ports/<unit>.rpt``, which you commit with the
 layout. The first line says that ``make -C syn pnr-sta`` generated the
 file, and the second gives the fingerprint of the sources that the layout
-was built from. Never edit these files or put a report there by hand.
+was built from. Never edit these files or copy a report there yourself.
 
 The sources of a unit are ``rtl/tgr_pkg.sv``, the unit's own file, every
 file of ``rtl/tgr_top.f`` whose module the unit instantiates directly or

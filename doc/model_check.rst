@@ -358,8 +358,8 @@ the list. No read is then issued to the tail, so a splice can write the link
 of the tail in any cycle. The model finds this case when ``READ_SPARES_TAIL``
 is false.
 
-Running a model by hand
------------------------
+Running a model on its own
+--------------------------
 
 To explore a model on its own, you generate and build the verifier as the
 script does::

@@ -196,7 +196,7 @@ The ``test`` column defaults to the unit's own test. A unit without a test of
 its own name gets the first test whose file list contains the file, including
 the lists that it names with ``-f``. The ``evb`` rows use ``walk`` in this way,
 and a new row of ``tgr_quad.sv`` would get ``quad_independent``, the first
-test of ``tgr_quad``. The column can be edited by hand. The two ``quad`` rows
+test of ``tgr_quad``. You can edit the column. The two ``quad`` rows
 name ``quad_regs``, which drives the APB decode that they change, and the row
 of ``tgr_agg_in.sv`` names ``agg_stage_ready``, which holds blocks in the stage
 of a stalled lane.
