@@ -1504,6 +1504,15 @@ Build of ``tb_quad`` on ``tgr_agg``         247 to 286 s, 1.6 GB            ``ma
                                                                             SEED=104``
 ==========================================  ==============================  ==============================
 
+On release 2.0, with four Verilator jobs beside two layout runs, ``make -C syn
+gl-quad`` passed on the netlist of 822,976 cells (200 cycles known, 116 s to
+compile, 88 s to run, 8.2 GB). ``make -C syn unit-synth UNITS=tgr_agg`` gave
+65,620 cells again. ``make -C syn gl-quad-test SEED="116 1 2 3"`` built in
+290 s and passed ``quad_mode_changes`` on all four seeds (233,454, 256,287,
+240,714 and 252,035 checks, 10 to 11 s each), and ``make -C syn gl-quad-test
+TEST=quad_bonded_n4 SEED=104`` built in 185 s and passed with 304,648
+checks in 10 s.
+
 To show that the test reads the netlist, one flop of lane 2 in a copy of the
 netlist was given the data input of its neighbour (bit 34 of the lane
 register took the input of bit 33), and ``gl_test.sh`` was run with the
