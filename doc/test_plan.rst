@@ -1719,6 +1719,17 @@ agg_stage_leave_reset          instance core reset during a Leave while its firs
                                the held block unchanged and the first idle after the
                                reset on its lane, the notice after the held block, no
                                frame of another instance lost, the counters
+agg_stage_raw_head             instance core reset in the recovery toward independent
+                               mode, its first cycle aimed at the cycle in which the
+                               raw head of the input stage leaves toward its lane,
+                               three times for each head kind (header, data block,
+                               trailer, service block) on a free-running lane and
+                               three times on a lane stalled before the head and
+                               after its offer: the head offered next and ahead of
+                               the notice, the raw block behind it never on a lane,
+                               the event cut at the notice exact up to the head or
+                               none cut, and the test fails when a trial misses the
+                               head
 lane_raw                       raw mode of the instance lane, unit bench of
                                ``tgr_lane``, with a service frame held through a
                                core reset and taken in the first cycle after it

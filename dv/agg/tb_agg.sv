@@ -172,6 +172,18 @@ module tb_agg;
   longint unsigned agg_resets = 0;
   longint unsigned last_delivery = 0;
 
+  // Raw blocks bound for an independent lane, held as the input stage holds them
+  // A raw block has left the two-entry stage once two later raw blocks were
+  // taken, or once a scrambled block was taken, which the stage takes only
+  // when empty. A test that aims an instance reset names in stage_drop the
+  // newest raw blocks that the reset drops, and the event it cuts must then
+  // arrive exactly.
+  bit stage_model = 0;
+  logic [BLOCK_W-1:0] raw_stage[NUM_SOURCES][$];
+  logic [BLOCK_W-1:0] stage_drop[NUM_SOURCES][$];
+  bit stage_aimed[NUM_SOURCES] = '{0, 0, 0, 0};
+  longint unsigned exact_cuts = 0;
+
   // Scrambled blocks routed to each independent lane, for the bit-exact check
   bit exact_check = 0;
   bit exact_on[NUM_LANES];
@@ -385,13 +397,59 @@ module tb_agg;
     endcase
   endfunction
 
+  // Hand the raw blocks that have left the input stage to the lane decoder
+  function automatic void stage_raw(int source, logic [BLOCK_W-1:0] plain);
+    raw_stage[source].push_back(plain);
+    if (raw_stage[source].size() > INPUT_STAGE_BLOCKS) begin
+      lane_block_in(source, raw_stage[source].pop_front());
+    end
+  endfunction
+
+  function automatic void stage_flush(int source);
+    while (raw_stage[source].size() != 0) lane_block_in(source, raw_stage[source].pop_front());
+  endfunction
+
+  // Instance reset: the raw head may leave in the first cycle, the rest is dropped
+  function automatic void stage_reset(int source);
+    int keep;
+    if (!stage_aimed[source]) begin
+      stage_flush(source);
+      return;
+    end
+    keep = raw_stage[source].size() - stage_drop[source].size();
+    check(keep >= 0, $sformatf("source %0d: %0d raw blocks to drop at the reset, %0d in the stage model",
+                               source, stage_drop[source].size(), raw_stage[source].size()));
+    foreach (stage_drop[source][i]) begin
+      if (keep < 0) break;
+      check(raw_stage[source][keep+i] == stage_drop[source][i], $sformatf(
+            "source %0d: raw block %0d dropped at the reset is %016h, the stage model holds %016h",
+            source, i, stage_drop[source][i][BLOCK_W-1:2], raw_stage[source][keep+i][BLOCK_W-1:2]));
+    end
+    for (int i = 0; i < keep; i++) lane_block_in(source, raw_stage[source][i]);
+    raw_stage[source].delete();
+    stage_drop[source].delete();
+    stage_aimed[source] = 0;
+
+    // The event that the notice cuts holds exactly the blocks sent ahead of it
+    if (lane_open[source]) begin
+      lane_frame[source].cut = 1;
+      lane_frame[source].exact_cut = 1;
+      push_expect(lane_frame[source]);
+      lane_open[source] = 0;
+    end
+  endfunction
+
   // Route one accepted source block as the specification does
   function automatic void accept(int source, logic [BLOCK_W-1:0] plain, logic [BLOCK_W-1:0] sent,
                                  logic raw);
     if (raw) begin
-      if (raw_to_lane) lane_block_in(source, plain);
+      if (raw_to_lane && stage_model) stage_raw(source, plain);
+      else if (raw_to_lane) lane_block_in(source, plain);
       else fifo_block(source, plain);
-    end else if (!lossy[source]) begin
+      return;
+    end
+    if (stage_model) stage_flush(source);
+    if (!lossy[source]) begin
       lane_block_in(source, plain);
       if (exact_check) begin
         exact_q[source].push_back(sent);
@@ -414,6 +472,7 @@ module tb_agg;
         agg_epoch++;
         agg_resets++;
         for (int s = 0; s < NUM_SOURCES; s++) begin
+          stage_flush(s);
           cut_open(s);
           mark_losable(s, 0);
           lossy[s] = 1;
@@ -441,6 +500,7 @@ module tb_agg;
       first_after_src_reset[s] = src_rst_n[s] && !src_rst_prev[s];
       if (!src_rst_n[s] && src_rst_prev[s]) begin
         src_resets[s]++;
+        if (stage_model) stage_reset(s);
         cut_open(s);
         mark_losable(s, 1);
       end
@@ -688,8 +748,9 @@ module tb_agg;
       // Event cut on its independent lane by a core reset of its source
       if (got.cut) begin
         if (want.cut && !got.bonded && !want.bonded && got.blocks.size() != 0 &&
-            is_prefix(got, want)) begin
+            (want.exact_cut ? same_blocks(got, want) : is_prefix(got, want))) begin
           check(1, "");
+          if (want.exact_cut) exact_cuts++;
           void'(expect_q[source].pop_front());
           lost++;
           return;
@@ -1026,6 +1087,7 @@ module tb_agg;
 
   `include "tb_agg_tests.svh"
   `include "tb_agg_stage.svh"
+  `include "tb_agg_raw_head.svh"
 
   initial begin
     tb_pkg::read_plusargs();
@@ -1050,6 +1112,7 @@ module tb_agg;
       "agg_stage_ready": test_stage_ready();
       "agg_stage_mode_change": test_stage_mode_change();
       "agg_stage_leave_reset": test_stage_leave_reset();
+      "agg_stage_raw_head": test_stage_raw_head();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     leftovers();

@@ -15,6 +15,7 @@ package tb_agg_pkg;
     int reason;
     int epoch;
     bit cut;
+    bit exact_cut;
     bit losable;
     logic [BLOCK_W-1:0] blocks[$];
     longint unsigned first_cycle;

@@ -15,6 +15,8 @@ the design.
 | `tb_agg_flip.sv` | bound into every `tgr_tmr_copy` to upset one voted copy for one edge |
 | `tb_agg.sv` | top: design, sources, receiver, expected frames, scoreboard, watchdog |
 | `tb_agg_tests.svh` | the test sequences |
+| `tb_agg_stage.svh` | the tests of the input stages |
+| `tb_agg_raw_head.svh` | `agg_stage_raw_head`: the lane view of its trials, the aim of each instance reset and the test sequence |
 | `tb_agg.f` | file list, `rtl/tgr_agg.f` and the testbench |
 
 ## Receiver model
@@ -177,6 +179,7 @@ test.
 | `agg_stage_ready` | one independent lane stalled at a time: two blocks taken and unsent, ready low for 200 cycles, the other lanes running on and the held blocks sent unchanged; a block offered in the first cycle after a core reset of `tgr_agg` taken, for scrambled sources and raw sources toward bonded and toward independent mode |
 | `agg_stage_mode_change` | 8 Enter and 8 Leave steps, each requested while every lane is stalled, so that most levels change in the cycle after a transfer: no scrambled block unsent when a lane joins a group, every lane block between a last marker and the next group equal to the next scrambled block of its instance, every frame on the path of its level |
 | `agg_stage_leave_reset` | 12 instance resets during a Leave, four each at N = 1, 2 and 4, each just after the instance's first scrambled block was taken into its input stage to wait for the last marker round, half of them at the next edge and half with every lane stalled from the take until after the reset, and one at N = 1 and at N = 2 of an instance whose lane is off: the block still unsent in the first cycle of the reset, then on its lane the last marker (on a lane of the group, with its number) or at most a handover marker, the held block unchanged and the first idle after the reset; one notice per reset, placed after the held block and followed by that idle, no event cut, at least four resets whose last marker round was offered after the first cycle of the reset, every frame of the other sources delivered, no abort with reason 1, PROTO_ERRORS 0 and the counters |
+| `agg_stage_raw_head` | 24 instance resets in the recovery toward independent mode, while a long scrambled event of a fourth source, cut by the core reset of `tgr_agg`, keeps the raw request set. Each reset starts in the cycle in which the raw head of the input stage leaves toward its lane, which is five cycles after the lane took its previous block. Three resets are made for each head kind (header, data block, trailer, service block) on a free-running lane, and three on a lane stalled before the head and again from its departure until during or after the reset. Checked: the head offered in the next cycle and taken unchanged, the raw block behind it never on a lane, one notice placed after the head, an event cut at the notice equal block for block to its blocks up to the head (header or data block) or no event cut (trailer or service block, delivered whole), a raw header or service block or a handover marker next on the lane, and every frame of the other sources delivered. The test prints the hits of each kind and fails when a trial misses the head or a case has fewer than three hits |
 | `agg_mode_change` | Enter, Resize, PRBS on and off, Leave and 16 random steps in mid-traffic, and MODE writes while a step runs; no frame lost, joined or duplicated, no marker missed, the idle of each lane that comes on in a resize |
 | `agg_proto_errors` | 13 malformed sequences per source: PROTO_ERRORS, ABORTS, the aborted prefixes and the frames around them |
 | `agg_source_reset` | 16 instance resets in bonded mode, mostly in mid-frame, and 8 in independent mode: abort with reason 2, other sources unaffected, a block taken in the first cycle after the reset, and every event cut on an independent lane equal to the start of the frame that the source was sending |
@@ -245,6 +248,17 @@ blocks were (2 to 12 cycles). With the 20 % lane stalls of
 waited behind a stalled lane for up to 167 cycles. Every block was offered
 in the cycle due.
 
+In `agg_stage_raw_head` the expected frames follow the input stage. A raw
+block bound for an independent lane reaches the bench's lane decoder only
+once it must have left the two-entry stage, which is when two later raw
+blocks or a scrambled block have been taken. At each aimed reset the head
+goes to the decoder and the block behind it is dropped, so the event cut at
+the notice is compared block for block, where the other tests accept any
+start of the event. On seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10
+--first-seed 1 agg_stage_raw_head`) every one of the 24 trials hit, and each
+held head was taken during the reset in two of its three stalled trials and
+after it in the third.
+
 `agg_reset_count` checks PROTO_ERRORS for a block in error taken one, two
 and three cycles before a core reset of `tgr_agg`. The block taken in the
 last cycle is still in the input stage, which the reset empties, so it is
@@ -268,11 +282,12 @@ dv/run_tests.py --seeds N --first-seed 1 NAME`.
 - The ready of the input stage is checked through the blocks it takes behind
   a stalled lane and in the first cycle after a core reset of `tgr_agg`, not
   cycle by cycle against a model of the stage.
-- `quad_stage_reset_raw` runs with no lane stalls, so a raw head that leaves
-  in the first cycle of the reset is always taken in the cycle it is offered,
-  and the receiver's wait for a held offer is not reached there. No trial hits
-  a raw trailer or service block, and no test of the `tgr_agg` bench aims at
-  that cycle.
+- `quad_stage_reset_raw` runs with no lane stalls and hits no raw trailer or
+  service block. `agg_stage_raw_head` aims at those cases on this bench, but
+  every one of its resets falls while the raw request is still set, so the
+  instance leaves its reset raw and the notice is never followed by a
+  handover marker there. A second raw block was behind the head in every
+  trial on seeds 1 to 10, so a head alone in the stage is not aimed at.
 - In `agg_stage_leave_reset` a lane that is off during the Leave last
   carried its own instance's blocks, so no handover marker goes in front of
   the held block there. A last marker round offered in the first cycle of the
