@@ -283,7 +283,8 @@ The gate is applied per event. A record in the windows of two overlapping
 triggers has a different time in each, so it can be sent in one event and
 gated in the other. The hit count of the trailer is the number of hits sent.
 Every hit gated from an event is counted in GATED_HITS before the event's
-trailer is offered on the lane.
+trailer is offered on the lane, and none is counted before the strobe of its
+trigger.
 
 ===========================================  ================================
 Case                                         Outcome
@@ -295,11 +296,47 @@ Gate starting at ``256 W`` or later          header and trailer, no data
                                              blocks, hit count 0, every hit
                                              gated
 Every hit of the event outside the gate      the same
-Truncated event                              the gate applies to the hits
-                                             of the readable part, and only
-                                             they are counted
+Truncated event                              the gate applies to the
+                                             readable part of each list (see
+                                             Registers), every hit of it is
+                                             sent or counted, and no other
+                                             record is
 Skipped event                                no hits, nothing counted
 ===========================================  ================================
+
+Gated hits of events in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Between the strobe and the trailer, an event's gated hits are counted as its
+walk meets them. The order and pace of the walk depend on how the
+records sit in the lists, on the other walks and on the lane, none of which
+the ports show. When GATED_HITS is read or cleared, or a core reset falls,
+while an event is in flight, the part of that event in the counter is
+therefore given as bounds and not as a number.
+
+In the table, ``G`` is the number of hits of the event outside its gate,
+taken over the readable part when the event is truncated. Cycle ``C`` is the
+later of the access phase of the last COUNTER_CLEAR write and the last cycle
+of the last ``i_presetn`` pulse, because a register-file reset clears the
+counters in every cycle of its pulse. A read of GATED_HITS then holds the sum
+over the events of these parts:
+
+=============================================  ==============================
+Event                                          Part in GATED_HITS
+=============================================  ==============================
+Trailer offered in cycle ``C`` or earlier      0
+Trailer offered after ``C``, trigger strobe    ``G``
+in cycle ``C`` or later
+Trailer offered after ``C``, trigger strobe    0 to ``G``
+before ``C``
+Trailer not yet offered                        0 to ``G``
+Cut by a core reset                            0 to ``G``
+=============================================  ==============================
+
+A read of GATED_HITS returns the value of the cycle of its setup phase, so a
+trailer counts as offered when it is offered in that cycle or earlier. A
+core reset drops the walks in flight but keeps the counter, so the gated
+hits that a cut event had counted stay in it, and the event adds no more.
 
 Fine time on the lane
 ~~~~~~~~~~~~~~~~~~~~~
@@ -546,6 +583,37 @@ The free-list prefetch reads ahead of the words it has checked, so when a
 word is uncorrectable, the reads that followed its pointer are discarded
 and never reach the link RAM. A discarded read is not counted.
 
+The stored records of a crossing sit in one list for each of the four
+buffer groups, and the link word of each entry names the next entry of its
+list. The walk of a served event reads every list of every crossing of its
+window from the head, and it reads the link word of each entry except the
+last, so no walk reads the link word of a list's last entry. Each read
+that finds one flipped bit adds one to CORRECTED. Each read that finds an
+uncorrectable word adds one to UNCORRECTABLE, and the walk then reads nothing
+of that list behind the entry that holds the word. That entry is still sent
+or gated. The *readable part* of the list is therefore its entries from the
+head up to and including that entry, and the entries behind it are counted
+once in LEAKED.
+
+The first walk that finds the word cuts the list to its readable part, and
+the broken word becomes the link word of the last entry. A walk that reaches
+the list after the cut stops at the same entry without reading the word. A
+walk that had already started the list before the cut reads the word as
+well and counts it again. When the cut takes effect depends on how far each
+walk has got, which the ports do not show. UNCORRECTABLE therefore counts
+reads and not broken words:
+
+- A broken word is counted at least once when a walk reaches it. A walk
+  stops short of it only at an earlier broken word of the same list or at a
+  core reset.
+- It is counted at most once for each served event whose window covers its
+  crossing.
+- Every one of these events is truncated and sends or gates the same
+  readable part.
+
+Under two overlapping triggers a broken word thus adds one or two to
+UNCORRECTABLE, and UNCORRECTABLE can be lower than TRUNCATED.
+
 Unaligned addresses count as unmapped, ``i_pprot`` is ignored, and
 ``o_prdata`` is 0 outside a read access phase.
 
@@ -582,11 +650,12 @@ not open, rows busy, not synchronized
 Skip queue full                            trigger lost, TRIG_LOST, count in
                                            the next header
 Single-bit link error                      corrected, CORRECTED
-Uncorrectable link error in a walk         walk of that crossing ends, event
+Uncorrectable link error in a walk         walk of that list ends, event
                                            truncated, TRUNCATED,
-                                           UNCORRECTABLE; the readable part of
-                                           the list returns to the free list
-                                           and the rest is counted in LEAKED
+                                           UNCORRECTABLE (see Registers); the
+                                           readable part of the list returns
+                                           to the free list and the rest is
+                                           counted in LEAKED
 Uncorrectable link error in a free list    list cut at that entry, the rest
                                            counted in LEAKED, STATUS.FLIST_ERR
 Lane stalled                               events wait, triggers queue, then

@@ -211,6 +211,14 @@ Walk message (tgr_walk to tgr_expire)
    the row. A walk sends the truncation of a row before it sends the row's
    completion.
 
+   A walk that read the held row before the rewrite walks the old list and
+   reads the bad link word again, which the bucket counts in
+   ``o_uncorrectable`` again. Its truncation then finds the list marked and changes nothing, so LEAKED
+   counts the entries once. A walk that reads the row after the rewrite stops
+   at the new tail, whose link it does not read. Which of the two happens
+   depends on the walk progress and on the message queue, so the
+   specification bounds UNCORRECTABLE instead of giving it.
+
 Event descriptor (tgr_trig to tgr_evb)
    valid/ready, ``event_desc_t``, one per trigger that took a sequence number,
    in trigger order. The evb pops a descriptor when it emits its header.
