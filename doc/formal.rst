@@ -480,17 +480,227 @@ Left out
 --------
 
 - Walk truncations.
-- Link errors that the bucket sees. The error is injected on the
-  allocator's side only, so the bucket's decoder never finds a bad word, and
-  its drop of a follow behind one (``a_follow_dropped``), its error counts
-  and the walk's view of a bad link are not checked. No fault is injected
-  into the link RAM itself.
+- Link errors that the bucket sees, in these proofs. The error is injected
+  on the allocator's side only, so the bucket's decoder never finds a bad
+  word here. The bucket's side is proved on its own (see Bucket link
+  errors), but a bad word that meets the allocator's cut and the walk's
+  view of a bad link are checked by no proof.
 - A core reset after the first cycle.
 - The ingress, the trigger unit and the walk themselves. Their sides are
   modeled only by the channel rules above, so a fault in those units is not
   found here.
 - Record contents and the hit buffer data path.
 - Depths beyond those in the table, and any unbounded result.
+
+Bucket link errors
+------------------
+
+``bucket_error`` proves what ``tgr_bucket`` does with a link word that its
+decoder finds uncorrectable. The follow behind the bad word is granted but
+not performed, and neither is a follow of that follow, so no link read
+leaves for the entries behind it in that chain. Each performed read of a
+bad word is counted once on ``o_uncorrectable`` when it is a walk read or an
+awaited prefetch read, and a dropped read is never counted. The other
+chains, the directory and the splice port behave as if no error had
+occurred. The bucket is checked alone, all four groups of it, against a
+model written from the Link read, Splice link write and Decide result
+channels of ``microarchitecture.rst`` and the counter rules of
+``interface.rst``. The proof is built with ``TGR_SMALL``.
+
+You run it with ``make formal``, or alone with ``make -C formal
+../build/formal/bucket_error.result`` (likewise ``bucket_covers`` and
+``bucket_twins``).
+
+Harness
+~~~~~~~
+
+``formal/tgr_formal_bucket.sv`` drives every port of ``tgr_bucket`` from
+free inputs and shapes them as the allocator and the walk would:
+
+=====================  ======================================================
+Channel                How the harness drives it
+=====================  ======================================================
+Bucket operation       Any APPEND or DECIDE of any crossing and entry in any
+                       cycle. An APPEND to an open sublist is offered only
+                       while it holds fewer than eight entries.
+Link read (prefetch)   Any written word in any cycle. A follow is requested
+                       only behind a prefetch read granted one cycle back, or
+                       two cycles back with no prefetch read between. When
+                       the read it follows was performed, the follow is
+                       requested only if the pointer of that word names a
+                       written word.
+Link read (walk)       Any written word in any cycle.
+``i_pf_expect``        Free in a cycle with the response of a performed
+                       prefetch read, low otherwise.
+Splice link write      Any entry and pointer in any cycle.
+Flip                   Any pattern of up to two bits on the decoder input of
+                       every group in every cycle (``i_flip``).
+=====================  ======================================================
+
+A word counts as written from the cycle after a splice or an append link
+write to it is taken, because the allocator and the walk never read a link
+that was not written.
+
+The flip stands for a fault in a link RAM read. It is applied at the input
+of ``u_link_dec`` in each group, so it also reaches a word answered from the
+link write register. ``read_slang`` has no ``force``, so the Yosys script of
+``formal/bucket.sby`` cuts the input of each decoder from the bucket's
+response mux with ``connect -nomap -set`` and feeds it from ``code_in`` of
+the harness, which is the mux output with the flip applied. Nothing under
+``rtl/`` changes. A renamed decoder instance or input makes the script fail.
+The Verilator twin forces the same nets. A two-bit flip is always
+uncorrectable and a one-bit flip always corrected, so the model takes the
+class of each response from the flip. Because a flip may be chosen for any
+read, a word that stays bad for several reads is included.
+
+The model keeps the link words and the written flags, the directory of each
+group, and the last two reads with their entry, pointer, flip class and
+whether they were performed. A walk read and a prefetch read that does not
+follow are always performed. A follow is performed only when the read it
+follows was performed and its response is not uncorrectable, and it then
+reads that response's pointer, corrected if one bit was flipped. A splice
+write is seen by reads from the cycle after it is taken, and the link write
+of an APPEND to an open sublist from two cycles after the op. A DECIDE
+returns its list two cycles after the op.
+
+The only assumption is that reset is asserted in the first cycle and
+released after it.
+
+Properties
+~~~~~~~~~~
+
+Every property is checked in all four groups.
+
+===========  ================================================================
+Property     Statement
+===========  ================================================================
+drop         A follow granted behind an uncorrectable response, or behind a
+             read that was not performed, reads nothing from the link RAM
+             (its ``i_rd_en`` is low).
+grant        At most one read is granted a cycle, only to a requester, and
+             one is granted whenever either requests.
+alternate    When both request in two cycles in a row, the grant changes
+             requester.
+read         The link RAM is read exactly when the model performs a read, at
+             the model's entry.
+response     ``o_lnk_single`` and ``o_lnk_double`` are high two cycles after
+             a performed read exactly when its flip had one or two bits, and
+             low after a read that was not performed. A response that is not
+             uncorrectable carries the model's pointer.
+count        ``o_uncorrectable`` and ``o_corrected`` pulse in the cycle after
+             a response exactly when it is of that class and it is a walk
+             response or ``i_pf_expect`` is high.
+decide       Every DECIDE returns one result two cycles after its op, with
+             its crossing and the model's count, and the model's head and
+             tail when the count is not zero.
+splice       ``o_sw_ready`` is low exactly in the cycle after an APPEND.
+===========  ================================================================
+
+``o_lnk_next`` of an uncorrectable response is not specified, so it is not
+checked. Each property is an immediate assertion under ``CHECK_ERROR``, and
+its twin is the concurrent assertion ``a_`` and the property name, per group.
+
+Covers
+~~~~~~
+
+``bucket_covers`` reached every state below at the step given, and it fails
+when a cover is not reached below the depth of ``bucket_error``. A step
+``S`` is the state of cycle ``S - 1``.
+
+================  ====  =====================================================
+Cover             Step  State
+================  ====  =====================================================
+drop_decoder      4     A follow is granted behind a read of the cycle
+                        before whose word is uncorrectable at the decoder.
+corrected_follow  4     A follow is performed behind a corrected word.
+drop_register     5     A follow from the response register, after a walk
+                        read or an idle cycle, is granted behind an
+                        uncorrectable response.
+drop_behind       5     A follow is granted behind a read that was dropped.
+not_awaited       5     An uncorrectable prefetch response arrives with
+                        ``i_pf_expect`` low.
+count_prefetch    6     An uncorrectable prefetch response is counted.
+count_walk        6     An uncorrectable walk response is counted.
+reread_clean      6     A word that was read uncorrectable is read again
+                        without error.
+follow_after      6     A follow is performed after an uncorrectable word in
+                        the same group.
+decide_after      6     A DECIDE returns two or more entries after an
+                        uncorrectable word in the same group.
+count_again       7     A word counted as uncorrectable is counted again on
+                        a later read.
+================  ====  =====================================================
+
+In the trace of ``drop_decoder``, a splice writes entry 0 in cycle 1, the
+prefetch reads it in cycle 2, and in cycle 3 its word has two bits flipped
+and the follow is granted and not performed. ``o_lnk_double`` is high in
+cycle 4.
+
+The twins run in ``dv/formal_sim/tb_formal_bucket.sv`` for eight seeds of
+20,000 cycles. The testbench flips two bits of the decoder input in 4 % of
+the cycles of each group and one bit in about 4 % more, prints how often
+each cover state occurred, and fails a seed in which one never occurs.
+Across the eight seeds, 392 to 461 follows were dropped behind a bad word
+at the decoder, 278 to 328 behind a bad word in the response register, and
+697 to 857 behind a dropped read. The unit assertions of
+``tgr_bucket_group`` are active in the twins too.
+
+Results
+~~~~~~~
+
+The times below were measured by the result targets of ``make -C formal``,
+one task at a time, at a load average of 13 to 14 with two layout runs on
+the machine. Both sby tasks have a time-out of 480 s.
+
+=============  ======  =====  ===============  ======  ====
+Task           Mode    Depth  Engine           Result  Time
+=============  ======  =====  ===============  ======  ====
+bucket_error   bmc     12     smtbmc bitwuzla  PASS    31 s
+bucket_covers  cover   12     smtbmc bitwuzla  PASS    22 s
+bucket_twins   sim     8 x    Verilator        PASS    14 s
+                       20,000
+                       cycles
+=============  ======  =====  ===============  ======  ====
+
+Depth 12 checks the states up to cycle 10. The last cover is reached in
+step 7, so every drop, its response cycle and its count cycle, and a follow
+of a dropped follow lie within the proof. Depth 16 took 74 s at a load
+average of 15 in a run outside the make targets, on a harness that differed
+only in the ``count_again`` cover and the order of the assertions.
+
+Twelve changes to ``tgr_bucket_group`` were made one at a time in a copy and
+run through ``bucket_error`` outside the make targets, at a load average of
+15 to 20. Eleven failed, each within 30 s, on the property in parentheses:
+
+- a follow from the decoder performed behind an uncorrectable word, or
+  behind a read that was not performed (drop),
+- the same two for a follow from the response register (drop),
+- every prefetch response counted, whatever ``i_pf_expect`` (count),
+- the count taken from the decoder a cycle early (count),
+- only walk responses counted (count),
+- ``o_lnk_double`` raised without a performed read (response),
+- a walk read dropped behind an uncorrectable word (read),
+- a link write dropped in the cycle of an uncorrectable response (read),
+- a directory slot closed by an uncorrectable response (decide).
+
+The twelfth, which keeps the old pointer in the response register when a
+word is uncorrectable, passed. It changes only ``o_lnk_next`` of an
+uncorrectable response, which is not specified, and a follow from the
+register behind such a response is dropped either way.
+
+Left out
+~~~~~~~~
+
+- The walk's side. The walk ends its chain at an uncorrectable response,
+  and the hits it would have read are its own, so they are not checked
+  here.
+- The allocator's cut of the free list and LEAKED, which the list-path
+  proofs check with the flag injected on the allocator's side.
+- Flips of three or more bits, and a fault of the write path or of the
+  directory RAM.
+- A reset after the first cycle.
+- The ``TGR_ASAP7`` build, in which the link RAM is a macro.
+- Depths beyond 12, and any unbounded result.
 
 Trigger path
 ------------
@@ -1260,7 +1470,7 @@ Run times and time-outs
 -----------------------
 
 A task that reaches its time-out fails. The time-out is 480 s for the
-list-path tasks and 540 s for the trigger-path, merge, bond and input stage
+list-path and bucket tasks and 540 s for the trigger-path, merge, bond and input stage
 tasks of ``make formal``, and
 30 minutes for the covers task and the proofs of ``make formal-deep``. Each
 task of ``make formal`` should take no more than about a third of its

@@ -37,7 +37,7 @@ count_results = passed=0; failed=0; known=0; \
 all:
 	@mkdir -p $(BUILD)
 	@rm -f $(RESULTS)
-	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES) $(AGG_PROPERTIES) $(AGG_COVER_TASKS) $(AGG_IN_TASKS) covers $(AGG_IN_KNOWN)) sby tasks and the Verilator twins, logs in build/formal"
+	@echo "formal: $(words $(PROPERTIES) $(TRIG_PROPERTIES) $(AGG_PROPERTIES) $(AGG_COVER_TASKS) $(AGG_IN_TASKS) covers $(AGG_IN_KNOWN) $(BUCKET_TASKS)) sby tasks and the Verilator twins, logs in build/formal"
 	@$(MAKE) --no-print-directory -k -j2 $(RESULTS) || true
 	@$(call count_results,$(RESULTS))
 
@@ -414,3 +414,91 @@ $(BUILD)/agg_in_covers.result: $(AGG_IN_SOURCES)
 	  echo "FAIL  agg_in_covers  $$detail, status $${status:-none}, unreached$${missing:- none}, beyond the bmc depth$${beyond:- none}, see build/formal/agg_in_covers" > $@; \
 	fi; \
 	echo "formal: finished agg_in_covers ($${status:-no status}, $$seconds s)"
+
+# Bucket link error proof and its simulation twin
+
+BUCKET_TASKS := error covers
+BUCKET_SIM_DIR := $(BUILD)/bucket_sim
+BUCKET_SOURCES := bucket.sby bucket.f tgr_formal_bucket.sv $(ROOT)/rtl/tgr_pkg.sv \
+  $(ROOT)/rtl/tgr_bucket.sv $(ROOT)/rtl/tgr_bucket_group.sv $(ROOT)/rtl/prim/tgr_secded_enc.sv \
+  $(ROOT)/rtl/prim/tgr_secded_dec.sv $(ROOT)/rtl/prim/tgr_ram_1r1w.sv
+BUCKET_COVERS := $(shell sed -n 's/^ *f_\([a-z_]*\) : cover.*/\1/p' tgr_formal_bucket.sv)
+BUCKET_RESULTS := $(foreach t,$(BUCKET_TASKS),$(BUILD)/bucket_$(t).result) \
+  $(BUILD)/bucket_twins.result
+RESULTS += $(BUCKET_RESULTS)
+
+# Prove the bucket's handling of injected link errors
+$(BUILD)/bucket_error.result: $(BUCKET_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting bucket_error"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/bucket_error bucket.sby error > $(BUILD)/bucket_error.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	depth=$$(sed -n 's/^error: depth //p' bucket.sby); \
+	engine=$$(sed -n 's/^error: \(smtbmc\|abc\|btor\) /\1 /p' bucket.sby); \
+	status=$$(cut -d' ' -f1 $(BUILD)/bucket_error/status 2>/dev/null); \
+	detail="bmc depth $$depth, $$engine, $$seconds s"; \
+	if [ "$$status" = PASS ]; then \
+	  echo "PASS  bucket_error  $$detail" > $@; \
+	else \
+	  where=$$(grep -m1 -o "Assert failed in .*" $(BUILD)/bucket_error/logfile.txt 2>/dev/null); \
+	  echo "FAIL  bucket_error  $$detail, status $${status:-none} $$where, see build/formal/bucket_error" > $@; \
+	fi; \
+	echo "formal: finished bucket_error ($${status:-no status}, $$seconds s)"
+
+# Search the bucket covers
+# Every cover must be reached below the depth of bucket_error, so that the
+# proof also sees the state.
+$(BUILD)/bucket_covers.result: $(BUCKET_SOURCES)
+	@mkdir -p $(BUILD)
+	@echo "formal: starting bucket_covers"
+	@start=$$(date +%s); \
+	sby -f -d $(BUILD)/bucket_covers bucket.sby covers > $(BUILD)/bucket_covers.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	log=$(BUILD)/bucket_covers/logfile.txt; \
+	status=$$(cut -d' ' -f1 $(BUILD)/bucket_covers/status 2>/dev/null); \
+	limit=$$(sed -n 's/^error: depth //p' bucket.sby); \
+	steps=""; missing=""; beyond=""; \
+	for cover in $(BUCKET_COVERS); do \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9][0-9]*\) at .*[ .]f_'$$cover'$$/\1/p' $$log 2>/dev/null | head -n 1); \
+	  if [ -z "$$step" ]; then missing="$$missing $$cover"; continue; fi; \
+	  steps="$${steps:+$$steps,} $$cover $$step"; \
+	  if [ -z "$$limit" ] || [ $$step -ge $$limit ]; then beyond="$$beyond $$cover"; fi; \
+	done; \
+	depth=$$(sed -n 's/^covers: depth //p' bucket.sby); \
+	detail="cover depth $$depth, $$seconds s, steps$${steps:- none}"; \
+	if [ "$$status" = PASS ] && [ -n "$(strip $(BUCKET_COVERS))" ] && [ -z "$$missing" ] && [ -z "$$beyond" ]; then \
+	  echo "PASS  bucket_covers  $$detail" > $@; \
+	else \
+	  echo "FAIL  bucket_covers  $$detail, status $${status:-none}, unreached$${missing:- none}, beyond the bmc depth$${beyond:- none}, see build/formal/bucket_covers" > $@; \
+	fi; \
+	echo "formal: finished bucket_covers ($${status:-no status}, $$seconds s)"
+
+# Run the bucket twins in Verilator
+$(BUILD)/bucket_twins.result: $(BUCKET_SOURCES) $(ROOT)/dv/formal_sim/tb_formal_bucket.sv \
+  $(ROOT)/dv/formal_sim/tb_formal_bucket.f
+	@mkdir -p $(BUCKET_SIM_DIR)
+	@echo "formal: building the bucket twins"
+	@start=$$(date +%s); \
+	if ! (cd $(ROOT) && verilator $(SIM_FLAGS) --top-module tb_formal_bucket \
+	      -f dv/formal_sim/tb_formal_bucket.f --Mdir build/formal/bucket_sim/obj -o tb_formal_bucket) \
+	      > $(BUCKET_SIM_DIR)/build.log 2>&1; then \
+	  echo "FAIL  bucket_twins  Verilator build failed, see build/formal/bucket_sim/build.log" > $@; \
+	  exit 0; \
+	fi; \
+	failed=""; \
+	for seed in $(SIM_SEEDS); do \
+	  echo "formal: bucket twins seed $$seed"; \
+	  if ! $(BUCKET_SIM_DIR)/obj/tb_formal_bucket +seed=$$seed +cycles=$(SIM_CYCLES) \
+	       > $(BUCKET_SIM_DIR)/seed_$$seed.log 2>&1 || \
+	     ! grep -q "tb_formal_bucket: PASS" $(BUCKET_SIM_DIR)/seed_$$seed.log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	detail="verilator, $(words $(SIM_SEEDS)) seeds of $(SIM_CYCLES) cycles, $$seconds s"; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS  bucket_twins  $$detail" > $@; \
+	else \
+	  echo "FAIL  bucket_twins  $$detail, failing seeds$$failed, see build/formal/bucket_sim" > $@; \
+	fi
