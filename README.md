@@ -105,7 +105,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | 55 planted one-line faults, each against its test | yes |
-| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
+| `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, the bucket's handling of uncorrectable link words, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
 | `make model` | the two Murphi models of the list protocol (Debian package `rumur`) | no |
@@ -350,7 +350,7 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
 | Through paths are held to the skew allowance twice | A path from an input straight to an output of one unit must take 50 ps under the unit constraints, although the chain it belongs to needs no minimum delay. This costs hold buffers and no function. |
-| Formal proofs are bounded | Conservation is proved to 12 steps in `make formal` and to 14 in `make formal-deep`, and single allocation to 17. Only the deep run reaches two prefetch reads in flight, a follow of the response register and a squash behind an uncorrectable pointer, so the induction invariants at depth 12 see these states only in the simulation twins. The harness injects the uncorrectable flag on the allocator's side only, so the bucket's drop of a follow behind a bad word and its error counts are checked by no proof. `conservation_deep` takes about a third of its 30-minute time-out. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
+| Formal proofs are bounded | Conservation is proved to 12 steps in `make formal` and to 14 in `make formal-deep`, and single allocation to 17. Only the deep run reaches two prefetch reads in flight, a follow of the response register and a squash behind an uncorrectable pointer, so the induction invariants at depth 12 see these states only in the simulation twins. The list-path harness injects the uncorrectable flag on the allocator's side only. The bucket's drop of a follow behind an uncorrectable word, and of a follow behind that follow, and its error counts are proved on `tgr_bucket` alone (`bucket_error` in `make formal`, 12 steps, flips of up to two bits at the link decoder input), so a bad word that meets the allocator's cut of the free list, and the walk's view of a bad link, are checked by no proof. `conservation_deep` takes about a third of its 30-minute time-out. With the induction invariants asserted, the k-induction step of conservation was not decided within 10 minutes, and `abc pdr` did not converge on either property. Single allocation fails its induction step because the harness cannot state that the free list is disjoint from every live sublist in the link RAM. |
 | Trigger-path header order and trailer bound are bounded | `abc pdr` timed out after nine minutes on both, the induction step for header order did not finish, and the trailer invariants are not yet inductive. Header order is proved to 28 cycles in `make formal` and to 32 in `make formal-deep`, and the trailer bound to 44 cycles in `make formal-deep` only. |
 | Merge and bond proofs are bounded | Frame order is proved to 12 steps through the source FIFOs and the merge and to 22 through the bond, and to 16 steps from the instances to the lanes in one model in `make formal-deep`. A frame over three rounds is reached only with one lane (28 steps, `make formal-deep`). `abc pdr` ran for 420 s on both parts without a result. `agg_bond_4` took 268 s of its 540 s time-out at a load average of 16 to 19. Source resets, protocol errors, mode changes after the first bond and periodic marker rounds are checked by no proof. |
 | `make formal` has not been timed at a load average of 16 to 18 since the trigger-path change | In the last `.ci/run`, at a load average of about 5, the slowest tasks of `make formal` took 172 s of 540 s (`agg_bond_4`), 109 s of 540 s (`trig_header_order`) and 69 s of 480 s (`conservation`). At 16 to 18, before the trigger-path change and before the link response register, `conservation` took 326 s of its 480 s, so the list path is the part of the run closest to a time-out. A time-out counts as a failure. |
