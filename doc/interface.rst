@@ -1043,29 +1043,88 @@ instance, of the frames queued before the reset and not taken on a chip lane
 by the end of cycle ``R``, the ones still sent are the oldest, in queue order
 and ahead of every frame of that instance queued after the reset. Every
 other frame queued before the reset is never sent. The ports do not show how
-many frames the instance lane and ``tgr_agg`` hold, so only a bound is
-given, by the mode in force in cycle ``R``:
+many frames the instance lane and ``tgr_agg`` hold, so the number is given
+as a bound, by the mode in force in cycle ``R``. These places can hold a
+frame of instance ``k``:
 
-====================================  =======  ===============================
-Mode in force in cycle ``R``          At most  Frames held
-====================================  =======  ===============================
-Independent, no step running          3        one in the instance lane, one
-                                               in the input stage and one in
-                                               the lane register
-Bonded at ``N`` lanes, no step        41 + N   two in the instance lane, two
-running                                        in the input stage, SRC_DEPTH
-                                               in the source FIFO, and 5 + N
-                                               between the source FIFOs and
-                                               the lanes
-A step or the recovery running        45       the places of both rows above,
-                                               counting all four lane
-                                               registers
-====================================  =======  ===============================
+=====================  ======================================================
+Place                  Frames of instance ``k``
+=====================  ======================================================
+instance lane          1 while ``o_lane_raw`` is low, 2 while it is high
+input stage ``k``      1 while its level is scrambled, 2 while it is raw
+source FIFO ``k``      SRC_DEPTH (32)
+merged stream          1 taken from the FIFO heads and 4 waiting for a
+                       frame round
+lane register          1 on each lane
+=====================  ======================================================
 
-A bound is reached when the lanes that carry the instance are stalled while
-they offer its frames, and no other instance sends frames. A core reset of
-the instance or of ``tgr_agg`` still loses blocks as specified for those
-resets.
+Each bound below is reached, in the state that its last column gives:
+
+=============================  =======  =====================================
+Mode in force in cycle ``R``   At most  Reached with
+=============================  =======  =====================================
+Independent, no step running   3        lane ``k`` stalled while it offers a
+                                        frame, and two more frames behind it
+                                        in the input stage and the instance
+                                        lane
+Bonded at ``N`` lanes, no      41 + N   the ``N`` lanes stalled while they
+step running, PRBS off                  offer a frame round of ``N`` frames,
+                                        and every other place full
+Bonded PRBS mode, no step      37       the lanes stalled, the instance lane,
+running                                 the input stage and the FIFO full,
+                                        and 1 in the merged stream, because
+                                        PRBS rounds take no frames
+Enter                          38       lane ``k`` stalled while it offers
+                                        the last scrambled frame of the
+                                        instance, and 37 raw frames behind it
+                                        as in the row above
+Leave, Resize or PRBS on,      41 + N   as bonded at ``N``, the lanes
+started at ``N`` lanes                  stalled before the step starts
+PRBS off                       41       the lanes stalled while they offer
+                                        PRBS blocks, and 4 + 1 in the merged
+                                        stream
+Recovery toward bonded mode    37       the lanes stalled, so that the marker
+                                        round of count 0 is not sent, and 2
+                                        + 2 + 32 + 1 as in bonded PRBS mode
+Recovery toward independent    5        lane ``k`` stalled while it offers a
+mode                                    raw frame of the instance, 2 in the
+                                        input stage and 2 in the instance
+                                        lane
+=============================  =======  =====================================
+
+No mode holds more than 45 frames of one instance (2 + 2 + 32 + 5 + 4),
+which is reached in a Leave, Resize or PRBS on step started at ``N`` = 4. A
+Resize toward ``N`` = 4 is started at ``N`` = 1 or 2 and holds at most 42
+or 43, because the lanes that come on carry no frame before the step ends.
+The recovery holds no frame in the merged stream beyond the one taken from
+the FIFO heads, because the lanes carry no frame of an instance before the
+marker round of count 0, the same for every ``N``.
+
+A step or the recovery is in force up to the cycle before the round that
+ends it is offered, and the recovery toward independent mode up to the cycle
+before every level shows scrambled. Each bound is reached only when no other
+instance sends frames on the lanes that carry instance ``k``, and three of
+them need more than the table shows:
+
+- In independent mode three monitor frames are held only after a backlog in
+  the queue, such as the one that builds up in instance PRBS mode, in which
+  every PRBS block taken is a slot and no service frame is sent. Without a
+  backlog, a monitor frame leaves the queue at the next block choice and the
+  next one is queued at least 32 blocks later, so only one is held.
+- In Enter the lane register holds a scrambled frame only when the level of
+  the instance turns raw at the block choice right after that frame. This
+  happens when MODE is written while lane ``k`` is stalled with the frame
+  still offered by the instance, and lane ``k`` then takes the two blocks
+  ahead of it. Otherwise the next scrambled block waits in the input stage,
+  the level stays scrambled and no raw frame is queued.
+- In the recovery toward independent mode the instance takes new frames
+  from its queue only while the raw request is set, which lasts until every
+  level shows raw. Five frames are held when another instance keeps its
+  level scrambled with an event that it started before the core reset of
+  ``tgr_agg``.
+
+A core reset of the instance or of ``tgr_agg`` still loses blocks as
+specified for those resets.
 
 Mode changes
 ------------
