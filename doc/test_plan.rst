@@ -1364,8 +1364,8 @@ would need.
    * - Register-file reset empties the service queue, and a frame that the
        lane has already taken is still sent
      - apb_reset_queue, svc_reset_offset, svc_reset_raw, quad_svc_reset,
-       quad_svc_recovery, quad_svc_standalone, apb_reset, and the model in
-       every test
+       quad_svc_recovery, quad_svc_recovery_indep, quad_svc_standalone,
+       apb_reset, and the model in every test
      - In every test the model requires the frame offered in cycle
        ``R + 1`` or ``R + 2`` in normal mode, and allows at most two in raw
        mode (see Loose checks of the mixed test). In
@@ -1932,6 +1932,31 @@ quad_svc_recovery              four register-file resets in the recovery after a
                                arrives, and their count must equal the bound of 45.
                                The test prints each count against the bound. It fails
                                on this tree (see below) and is listed as known
+quad_svc_recovery_indep        nine register-file resets in the recovery after a core
+                               reset of ``tgr_agg`` toward independent mode. Four
+                               fall while a long event of another instance keeps the
+                               raw request set, two with the lanes stalled and two
+                               with free-running lanes, one of them with monitor
+                               frames. Five fall after the request is cleared: two
+                               with the lanes stalled behind a long event, one of
+                               them with monitor frames, one with free-running lanes
+                               a few cycles after the request clears, and two with
+                               the lanes stalled and the frames queued during the
+                               ``tgr_agg`` reset. The raw request at the instance
+                               ports and STATUS must show the point aimed at, and
+                               every case must hold at least one frame. Every lane
+                               must send the idle round, every raw block of its
+                               instance scrambled by the lane and in order, one
+                               handover marker (its lane number, lanes code 2, last
+                               set, count 0) and then the scrambled blocks of its
+                               instance unchanged and in order. The frames from
+                               before the reset arrive in order and ahead of the
+                               READBACK of the first cycle after it, at most 45 of
+                               them, and with the lanes stalled and no monitor frames
+                               every frame that had left the queue arrives. Every
+                               instance then sends a readback frame and an event. The
+                               test prints each count against the bound and does not
+                               require the bound to be reached
 quad_svc_standalone            four register-file resets with standalone instance 0
                                in raw mode and its frames decoded: two with its lane
                                held and six frames written, one with its lane held
@@ -2013,5 +2038,17 @@ raw blocks of the recovery go to the source FIFOs, and the lanes carry no
 frame of an instance before the marker round of count 0, which ends the
 recovery. The four lane registers that the bound counts therefore never hold
 a frame while the recovery runs. The test keeps the bound of the
-specification as its target and is listed as known. No test resets the
-register files in the recovery toward independent mode.
+specification as its target and is listed as known.
+
+quad_svc_recovery_indep resets the register files in the recovery toward
+independent mode. On its listed seed and on seeds 1 to 3
+(``python3 dv/run_tests.py --seeds 3 quad_svc_recovery_indep``) its nine
+cases deliver 1 to 5 frames from before the reset, far below the bound of
+45, because toward independent mode a frame waits only in the instance lane,
+the input stage and the lane register of its own lane. The held frames are
+exactly those that had left the queue in every case that checks it. Once the
+request is cleared, an instance leaves raw mode in the first cycle in which
+its raw lane offers no block, and the recovery ends when the last raw block
+has left the input stages. The test therefore holds the frames back with
+stalled lanes, or on free-running lanes resets the register files a few
+cycles after the request clears.

@@ -189,6 +189,7 @@ module tb_quad;
 `include "tb_quad_mixed.svh"
 `include "tb_quad_cut.svh"
 `include "tb_quad_svc.svh"
+`include "tb_quad_svc_indep.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -217,6 +218,10 @@ module tb_quad;
         trig_spacing = 15;
       end
       "quad_stage_reset_raw": drain = 8;
+      "quad_svc_recovery_indep": begin
+        hits_mean = 2;
+        drain = 8;
+      end
       "quad_mixed": begin
         trig_spacing = 20;
         stall_percent = 10;
@@ -283,6 +288,7 @@ module tb_quad;
       "quad_svc_reset": test_svc_reset();
       "quad_svc_recovery": test_svc_recovery();
       "quad_svc_standalone": test_svc_standalone();
+      "quad_svc_recovery_indep": test_svc_recovery_indep();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();

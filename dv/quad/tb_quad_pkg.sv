@@ -110,6 +110,7 @@ package tb_quad_pkg;
   logic [INSTANCES-1:0] probe_ready = '0;
   logic [INSTANCES-1:0][BLOCK_BITS-1:0] probe_block = '0;
   logic [INSTANCES-1:0] probe_raw = '0;
+  logic [INSTANCES-1:0] probe_raw_req = '0;
   string probe_paths[INSTANCES];
 
   // Lane expectations and the blocks kept for the round view

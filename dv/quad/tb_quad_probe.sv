@@ -10,6 +10,7 @@ module tb_quad_probe
     input logic                  o_lane_valid,
     input logic [BLOCK_BITS-1:0] o_lane_block,
     input logic                  i_lane_ready,
+    input logic                  i_lane_raw,
     input logic                  o_lane_raw
 );
 
@@ -42,10 +43,11 @@ module tb_quad_probe
   // Sample between the edges, where the port holds its values for the next edge
   always @(negedge i_clk) begin
     if (index >= 0) begin
-      probe_valid[index] = o_lane_valid;
-      probe_ready[index] = i_lane_ready;
-      probe_block[index] = o_lane_block;
-      probe_raw[index]   = o_lane_raw;
+      probe_valid[index]   = o_lane_valid;
+      probe_ready[index]   = i_lane_ready;
+      probe_block[index]   = o_lane_block;
+      probe_raw[index]     = o_lane_raw;
+      probe_raw_req[index] = i_lane_raw;
     end
   end
 
@@ -56,5 +58,6 @@ bind tgr_top tb_quad_probe u_lane_probe (
     .o_lane_valid(o_lane_valid),
     .o_lane_block(o_lane_block),
     .i_lane_ready(i_lane_ready),
+    .i_lane_raw  (i_lane_raw),
     .o_lane_raw  (o_lane_raw)
 );

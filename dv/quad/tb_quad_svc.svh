@@ -75,7 +75,8 @@
   endtask
 
   // Pulse the register-file reset with a READBACK to the instance in the first cycle after it
-  task automatic svc_pulse(int k, int cycles_low);
+  // With next_edge clear the reset starts at the current falling edge.
+  task automatic svc_pulse(int k, int cycles_low, bit next_edge = 1);
     /* verilator no_inline_task */
     logic [31:0] unused;
     bit error;
@@ -83,7 +84,7 @@
     for (int j = 0; j < INSTANCES; j++) counter_slack += models[j].pending.size();
     svc_delivered_at_reset = boards[k].readback_log.size();
     lanes_may_run();
-    @(negedge clk);
+    if (next_edge) @(negedge clk);
     presetn = 0;
     repeat (cycles_low) @(negedge clk);
     presetn = 1;
