@@ -189,6 +189,7 @@ module tb_quad;
 `include "tb_quad_mixed.svh"
 `include "tb_quad_cut.svh"
 `include "tb_quad_svc.svh"
+`include "tb_quad_enter.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -283,6 +284,7 @@ module tb_quad;
       "quad_svc_reset": test_svc_reset();
       "quad_svc_recovery": test_svc_recovery();
       "quad_svc_standalone": test_svc_standalone();
+      "quad_enter_stalled_lane": test_enter_stalled_lane();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
