@@ -190,6 +190,7 @@ module tb_quad;
 `include "tb_quad_cut.svh"
 `include "tb_quad_svc.svh"
 `include "tb_quad_svc_indep.svh"
+`include "tb_quad_enter.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -289,6 +290,7 @@ module tb_quad;
       "quad_svc_recovery": test_svc_recovery();
       "quad_svc_standalone": test_svc_standalone();
       "quad_svc_recovery_indep": test_svc_recovery_indep();
+      "quad_enter_stalled_lane": test_enter_stalled_lane();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
