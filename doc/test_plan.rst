@@ -660,10 +660,47 @@ loses depends on where the word sits in the lists, which the ports do not
 show. In that interval a truncated event must hold no record outside the
 stored records of its window, and an event that is not truncated may miss
 records. The records missed must add up to no more than LOST_HITS minus
-LATE_HITS, and UNCORRECTABLE must be at least the number of truncated events.
-LEAKED and STATUS.FLIST_ERR are not predicted. When no double-bit error was
-live since the last clear, UNCORRECTABLE and LEAKED must read 0 and
+LATE_HITS. LEAKED and STATUS.FLIST_ERR are not predicted. When no double-bit
+error was live since the last clear, UNCORRECTABLE and LEAKED must read 0 and
 STATUS.FLIST_ERR must be clear.
+
+UNCORRECTABLE counts reads of broken link words, and one read can truncate
+every event whose window covers the crossing of the word, so UNCORRECTABLE
+is not compared with TRUNCATED. A truncated event needs a broken word in a
+crossing of its window, and events whose windows share no crossing need
+different words. UNCORRECTABLE must therefore be at least the largest number
+of truncated events received since the last clear whose windows share no
+crossing. Only events whose windows no trigger struck by the clear covers
+take part, because a walk of such a trigger may have read the word before
+the clear. The mixed test does not know where a flipped word sits, so it
+gives UNCORRECTABLE no upper bound.
+
+The directed tests that break one word in each list of one crossing note
+these words (link_error_data, counter_saturate, fine_truncated and
+fine_truncated_readable). A noted word is counted at least once when a
+served event struck after the clear reaches it, and at most once by each
+served event whose window covers its crossing. UNCORRECTABLE must then lie
+between the number of noted words reached that way and the number of pairs
+of a noted word and a served event that covers it. An event received up to
+36 cycles before the clear still counts toward the upper end.
+
+GATED_HITS follows the table of gated hits of events in flight in the
+specification, where cycle ``C`` is the access phase of the last
+COUNTER_CLEAR or the last cycle of the last register-file reset. An event
+received after ``C`` whose trigger strobe fell in ``C`` or later must be
+counted exactly. An event received after ``C`` with its strobe before ``C``,
+an event still in flight and an event cut by a core reset after ``C`` may
+count none to all of its gated hits. An event received by ``C`` counts none,
+because its trailer was offered by then. The model does not know the
+readable part of a truncated list, nor which records were dropped for
+entries while a double-bit error is live, so these events may also count
+none to all of the gated hits of their window. fine_truncated and
+fine_truncated_readable check their truncated events exactly. At the end of
+every test GATED_HITS must lie in this range. Every APB read of GATED_HITS
+in the mixed test and the read after the register-file reset in
+fine_apb_reset must lie in it as well, with the exact part taken from the
+events received before the read began. A readback frame of GATED_HITS is
+held to the upper end.
 
 A corrected word is not rewritten, so it is counted again on every read by a
 walk or by the free-list prefetch. While a single-bit error is live, the
@@ -1821,12 +1858,13 @@ which the specification leaves open, so the test takes that set from the
 ungated event. Each of its hits is still checked against the offered
 records, and its hit count against the two readable entries of every group.
 Every list is cut once, so LEAKED must read 32, the 40 records less the
-readable part, whichever walk cuts it. The specification does not say whether
-the calibration walk reads a broken word that the gated walk has already cut,
-so UNCORRECTABLE is only held between 4 and 8, one and two reads of each of
-the four broken words. fine_truncated checks it exactly for a single walk. The
-readable part goes back to the free lists with a broken word as the link of
-its tail, and STATUS.FLIST_ERR must still be clear 10 crossings later.
+readable part, whichever walk cuts it. Each of the four broken words is read
+by the walk that cuts its list and once more by the other walk only when
+that walk had started the list before the cut, which the ports do not show.
+UNCORRECTABLE must therefore lie between 4 and 8. fine_truncated checks it
+exactly, at 4, for a single walk. The readable part goes back to the free
+lists with a broken word as the link of its tail, and STATUS.FLIST_ERR must
+still be clear 10 crossings later.
 
 The unit benches add ``walk_gate`` (the gate of every walk against the
 bench's own rule, including the gates of F1), ``enc_long`` (the longest code

@@ -957,6 +957,7 @@
             "group %0d sublist word 1 points at %0d before the fault, expected 2", group, pointer));
       flip_link_word(group, 1, POINTER_BITS);
     end
+    note_broken_words(NUM_GROUPS);
     flip_link_word(0, 0, LINK_W'(1 << 5));
     flip_link_word(1, 0, LINK_W'(1 << 5));
     preload_counter(CORRECTED_INDEX, 32'hFFFF_FFFE);

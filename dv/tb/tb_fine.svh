@@ -1043,6 +1043,7 @@
             ));
       flip_link_word(group, BAD_WORD, POINTER_BITS);
     end
+    note_broken_words(NUM_GROUPS);
     text = fine_cfg_text(cfg);
     info($sformatf(
          "%s: %0d records, %0d of them inside the gate, sublists broken at word %0d",
@@ -1216,6 +1217,8 @@
     logic [31:0] value;
     logic [31:0] gated_before;
     logic [31:0] gated_after;
+    longint gated_low;
+    longint gated_high;
     bit error;
     int first_after;
     int flagged;
@@ -1256,8 +1259,13 @@
     end
     info($sformatf("%0d events after the reset built with the settings active before it", flagged));
     check(flagged >= 4, $sformatf("%0d events with the settings active before the reset", flagged));
+    gated_low = scoreboard_h.gated_low();
     apb_read(REG_GATED_HITS, value);
-    info($sformatf("GATED_HITS %0d since the reset", value));
+    gated_high = scoreboard_h.gated_high();
+    info($sformatf(
+         "GATED_HITS %0d since the reset, %0d to %0d by the events since it", value, gated_low,
+         gated_high));
+    check_range("GATED_HITS", value, gated_low, gated_high);
 
     // Activate the reset values with the next BCR
     // LATENCY is written back first, because its reset value would skip
@@ -1593,6 +1601,7 @@
             ));
       flip_link_word(group, BAD_WORD, POINTER_BITS);
     end
+    note_broken_words(NUM_GROUPS);
     info($sformatf("%0d records, sublists broken at word %0d", RECORDS, BAD_WORD));
 
     // Send the gated trigger, then a BCR with the calibration trigger on its strobe
@@ -1620,10 +1629,9 @@
          ));
 
     // Check the counts of the broken words
-    // Each list is cut once, so its leaked entries count once. Whether the
-    // calibration walk reads a word that the gated walk has already cut is
-    // not specified, so UNCORRECTABLE is held between one and two reads of
-    // every broken word.
+    // Each list is cut once, so its leaked entries count once. Each broken
+    // word is read by the walk that cuts it and at most once more by the
+    // other walk, which may have started the list before the cut.
     check(leaked == RECORDS - READABLE, $sformatf(
           "LEAKED reads %0d, expected %0d behind the broken words", leaked, RECORDS - READABLE));
     check(uncorrectable >= NUM_GROUPS && uncorrectable <= 2 * NUM_GROUPS, $sformatf(

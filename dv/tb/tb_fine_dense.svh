@@ -106,12 +106,11 @@
     repeat (COUNTER_LAG + 4) @(negedge clk);
     apb_read(REG_GATED_HITS, value);
     tally = model_h.tally;
-    check(tally.gated_short == 0 && tally.gated_extra == 0 && model_h.gated_slack == 0, $sformatf(
-          "%s: the model leaves GATED_HITS loose (%0d short, %0d extra, %0d slack)",
+    check(tally.gated_short == 0 && tally.gated_extra == 0, $sformatf(
+          "%s: the model leaves GATED_HITS loose (%0d short, %0d extra)",
           what,
           tally.gated_short,
-          tally.gated_extra,
-          model_h.gated_slack
+          tally.gated_extra
           ));
     check(longint'(value) == longint'(tally.gated_hits), $sformatf(
           "%s: GATED_HITS reads %0d, the reference model counts %0d", what, value, tally.gated_hits

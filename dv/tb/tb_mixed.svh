@@ -409,9 +409,22 @@
     logic [11:0] addr;
     logic [31:0] value;
     bit error;
+    longint gated_low;
+    longint unsigned clears;
     addr = urange(0, 19) == 0 ? 12'(urange(0, 4095)) : READABLE_REGS[urange(0, $size(READABLE_REGS) - 1)];
+
+    // Take the gated hits of the events received before the read begins
+    gated_low = scoreboard_h.gated_low();
+    clears = scoreboard_h.model.clears;
     u_apb.read(addr, value, error);
     if (!error) scoreboard_h.check_bound("APB read", 16'(addr), value);
+    if (!error && addr == REG_GATED_HITS && clears == scoreboard_h.model.clears) begin
+      check(longint'(value) >= gated_low, $sformatf(
+            "GATED_HITS reads %0d, the events received before the read counted %0d",
+            value,
+            gated_low
+            ));
+    end
     if (!error && addr == REG_STATUS && value[1]) mixed_flist_reads++;
     if (!error && addr == REG_LEAKED && value != 0) mixed_leaked_reads++;
     mixed_count.reads++;

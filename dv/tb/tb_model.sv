@@ -28,7 +28,6 @@ package tb_model_pkg;
     bit closed;
     bit is_cal;
     fine_cfg_t fine;
-    longint unsigned clears_at;
     longint unsigned strobe_cycle;
     longint unsigned close_cycle;
   endclass
@@ -42,6 +41,14 @@ package tb_model_pkg;
     bit before_reset;
     longint unsigned clears_at;
   } readback_t;
+
+  // Served event as received, for the reads of broken link words
+  typedef struct {
+    longint first_seq;
+    longint last_seq;
+    longint unsigned trailer_cycle;
+    bit truncated;
+  } served_event_t;
 
   // Service frames the lane can hold beyond the queue
   localparam int LANE_FRAMES_PACED = 1;
@@ -176,8 +183,22 @@ package tb_model_pkg;
     longint unsigned skipped_slack;
     longint unsigned truncated_slack;
     longint unsigned lost_slack;
-    longint unsigned gated_slack;
     longint unsigned clears;
+
+    // Cycle C, the last cycle in which the counters were cleared
+    longint unsigned zero_cycle;
+
+    // Newest crossing of a possibly served trigger, now and at cycle C
+    longint served_reach = -1;
+    longint clear_reach = -1;
+
+    // Served events received and the crossings of noted broken link words
+    // A noted word is the only broken word of its list and not the link of
+    // the list's last entry. words_noted says that every uncorrectable word
+    // since the last core reset was noted.
+    served_event_t served_log[$];
+    longint broken_crossings[$];
+    bit words_noted;
 
     // Monitor frames may still be queued after monitoring was turned off
     bit monitor_lingering;
@@ -318,6 +339,8 @@ package tb_model_pkg;
       cal_armed = 0;
       single_flips = 0;
       double_flips = 0;
+      broken_crossings.delete();
+      words_noted = 0;
 
       // The lane loses the frames it had already taken, two in raw mode
       foreach (readbacks[i]) begin
@@ -346,6 +369,69 @@ package tb_model_pkg;
       tally.single_flips = single_flips;
       tally.double_flips = double_flips;
       clears++;
+      zero_cycle  = cycle;
+      clear_reach = served_reach;
+    endfunction
+
+    // Note broken link words in the lists of one crossing
+    function void note_broken_words(longint crossing, int count);
+      repeat (count) broken_crossings.push_back(crossing);
+      words_noted = 1;
+    endfunction
+
+    // Truncated events since cycle C that each need a broken word of their own
+    // A truncated event needs a broken word in a crossing of its window that
+    // a walk reached. When no trigger struck by cycle C covers that crossing,
+    // the first read of the word came after C and was counted. Events whose
+    // windows share no crossing need different words, so the largest such set
+    // bounds UNCORRECTABLE from below.
+    function longint uncorrectable_low();
+      served_event_t chosen[$];
+      longint reach;
+      longint count;
+      foreach (served_log[i]) begin
+        if (served_log[i].truncated && served_log[i].first_seq > clear_reach) begin
+          chosen.push_back(served_log[i]);
+        end
+      end
+      chosen.sort(item) with (item.last_seq);
+      reach = -1;
+      count = 0;
+      foreach (chosen[i]) begin
+        if (chosen[i].first_seq > reach) begin
+          count++;
+          reach = chosen[i].last_seq;
+        end
+      end
+      return count;
+    endfunction
+
+    // Range of UNCORRECTABLE from the noted broken words
+    // Each word is read at least once when a served event after cycle C
+    // reaches it first, and at most once by each served event whose window
+    // covers its crossing. Events received up to lag cycles before C can
+    // still land a count after it.
+    function void uncorrectable_range(longint unsigned lag, output longint low,
+                                      output longint high);
+      bit reached;
+      low  = 0;
+      high = 0;
+      foreach (broken_crossings[w]) begin
+        reached = 0;
+        foreach (served_log[i]) begin
+          if (served_log[i].first_seq > broken_crossings[w] ||
+              served_log[i].last_seq < broken_crossings[w]) continue;
+          if (served_log[i].trailer_cycle + lag >= zero_cycle) high++;
+          if (served_log[i].trailer_cycle > zero_cycle && broken_crossings[w] > clear_reach) begin
+            reached = 1;
+          end
+        end
+        foreach (pending[i]) begin
+          if (pending[i].verdict != MUST_SKIP && pending[i].first_seq <= broken_crossings[w] &&
+              pending[i].last_seq >= broken_crossings[w]) high++;
+        end
+        if (reached) low++;
+      end
     endfunction
 
     // Note a link word flipped through the backdoor
@@ -507,7 +593,6 @@ package tb_model_pkg;
       trig.l1id = l1id;
       trig.l1id_known = l1id_known;
       trig.fine = act_fine;
-      trig.clears_at = clears;
       trig.strobe_cycle = cycle;
       l1id = l1id + 1'b1;
 
@@ -540,6 +625,7 @@ package tb_model_pkg;
       trig.may_lose = trig.verdict != MUST_SERVE && waiting_skips >= SKIP_DEPTH;
       pending.push_back(trig);
       if (trig.verdict != MUST_SKIP) begin
+        if (trig.last_seq > served_reach) served_reach = trig.last_seq;
         served_history.push_back(trig);
         count_refs(trig);
       end

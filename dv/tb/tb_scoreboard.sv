@@ -48,7 +48,6 @@ package tb_scoreboard_pkg;
       bit skipped;
       bit truncated;
       int lost;
-      int gated;
     } recent_t;
 
     recent_t recent[$];
@@ -259,7 +258,9 @@ package tb_scoreboard_pkg;
 
       // Hits
       // Gated hits of an event that was truncated, that may miss records or
-      // that was in flight at a counter clear may be counted only in part.
+      // whose strobe came before the last counter clear or register-file
+      // reset may be counted only in part. The model does not know the
+      // readable part of a truncated list or the records dropped for entries.
       gated = 0;
       if (event_seen.skipped) begin
         check(event_seen.hit_count == 0 && !event_seen.truncated, $sformatf(
@@ -271,7 +272,7 @@ package tb_scoreboard_pkg;
         served_events++;
         hits_received += event_seen.hits.size();
         model.tally.gated_hits += gated;
-        if (event_seen.truncated || loss_allowed() || trig.clears_at != model.clears) begin
+        if (event_seen.truncated || loss_allowed() || trig.strobe_cycle < model.zero_cycle) begin
           model.tally.gated_short += gated;
         end
         if (trig.fine.send) model.points.fine_events++;
@@ -281,6 +282,7 @@ package tb_scoreboard_pkg;
         end
         model.points.gated_seen += gated;
         if (gated > 0 && event_seen.hit_count == 0) model.points.all_gated_events++;
+        model.served_log.push_back('{trig.first_seq, trig.last_seq, cycle, event_seen.truncated});
       end
       if (event_seen.truncated) model.tally.truncated++;
       if (event_seen.corrected) model.tally.corrected_events++;
@@ -288,7 +290,7 @@ package tb_scoreboard_pkg;
       if (event_seen.truncated) truncated_events++;
       if (event_seen.corrected) corrected_events++;
       if (keep_events) event_log.push_back(event_seen);
-      recent.push_back('{cycle, event_seen.skipped, event_seen.truncated, lost, gated});
+      recent.push_back('{cycle, event_seen.skipped, event_seen.truncated, lost});
       while (recent[0].cycle + 256 < cycle) void'(recent.pop_front());
 
       // Header latency
@@ -463,14 +465,12 @@ package tb_scoreboard_pkg;
       model.skipped_slack = 0;
       model.truncated_slack = 0;
       model.lost_slack = 0;
-      model.gated_slack = 0;
       foreach (recent[i]) begin
         if (recent[i].cycle >= since) begin
           model.events_slack++;
           if (recent[i].skipped) model.skipped_slack++;
           if (recent[i].truncated) model.truncated_slack++;
           model.lost_slack += recent[i].lost;
-          model.gated_slack += recent[i].gated;
         end
       end
     endfunction
@@ -507,12 +507,24 @@ package tb_scoreboard_pkg;
             high = tally.truncated + in_flight + tally.dropped_events + model.truncated_slack;
           end
         end
-        REG_GATED_HITS: begin
-          high = tally.gated_hits + tally.gated_extra + model.gated_in_flight() + model.gated_slack;
-        end
+        REG_GATED_HITS: high = gated_high();
         default: return 0;
       endcase
       return 1;
+    endfunction
+
+    // Range of GATED_HITS by the table of gated hits of events in flight
+    // An event received after cycle C with its strobe in C or later counts
+    // its gated hits exactly. One received with its strobe before C, one
+    // still in flight and one cut by a core reset after C count 0 to all of
+    // them, and one received by C counts none, because its trailer was
+    // offered by then.
+    function longint gated_low();
+      return longint'(model.tally.gated_hits) - longint'(model.tally.gated_short);
+    endfunction
+
+    function longint gated_high();
+      return longint'(model.tally.gated_hits + model.tally.gated_extra + model.gated_in_flight());
     endfunction
 
     function void check_bound(string source, logic [15:0] addr, logic [31:0] value);

@@ -493,6 +493,11 @@ module tb_top;
     logic [31:0] status;
     longint slack;
     longint tail_lost;
+    longint uncorrectable_low;
+    longint words_low;
+    longint words_high;
+    longint gated_low;
+    longint gated_high;
     tally_t tally;
     apb_read(REG_LOST_HITS, lost_hits);
     apb_read(REG_LATE_HITS, late_hits);
@@ -529,12 +534,14 @@ module tb_top;
          truncated,
          scrubbed
          ));
+    gated_low  = scoreboard_h.gated_low();
+    gated_high = scoreboard_h.gated_high();
     info($sformatf(
          "GATED_HITS %0d, model %0d (%0d may be uncounted, %0d more may be counted)",
          gated_hits,
          tally.gated_hits,
          tally.gated_short,
-         tally.gated_extra + model_h.gated_slack
+         gated_high - longint'(tally.gated_hits)
          ));
     info($sformatf(
          "model: records %0d late %0d missing %0d events %0d skipped %0d lost %0d",
@@ -584,13 +591,34 @@ module tb_top;
       check(leaked == 0, "LEAKED not zero without injected errors");
       check(status[1] == 0, "STATUS.FLIST_ERR set without injected errors");
     end else begin
-      check(longint'(uncorrectable) >= longint'(tally.truncated) - counter_slack, $sformatf(
-            "UNCORRECTABLE %0d below the %0d truncated events", uncorrectable, tally.truncated));
+      uncorrectable_low = model_h.uncorrectable_low();
+      if (model_h.words_noted) begin
+        model_h.uncorrectable_range(64'(COUNTER_LAG + 4), words_low, words_high);
+        info($sformatf(
+             "UNCORRECTABLE %0d, %0d to %0d for the noted words, at least %0d for the truncated events",
+             uncorrectable,
+             words_low,
+             words_high,
+             uncorrectable_low
+             ));
+        if (words_low > uncorrectable_low) uncorrectable_low = words_low;
+        check_range("UNCORRECTABLE", uncorrectable, uncorrectable_low, words_high);
+      end else begin
+        info($sformatf(
+             "UNCORRECTABLE %0d, at least %0d for the truncated events with windows apart",
+             uncorrectable,
+             uncorrectable_low
+             ));
+        check(longint'(uncorrectable) >= uncorrectable_low, $sformatf(
+              "UNCORRECTABLE %0d below the %0d truncated events whose windows share no crossing",
+              uncorrectable,
+              uncorrectable_low
+              ));
+      end
     end
     check(scrubbed == scrubs_expected, $sformatf(
           "SCRUBBED reads %0d, expected %0d", scrubbed, scrubs_expected));
-    check_range("GATED_HITS", gated_hits, longint'(tally.gated_hits) - longint'(tally.gated_short),
-                tally.gated_hits + tally.gated_extra + model_h.gated_slack);
+    check_range("GATED_HITS", gated_hits, gated_low, gated_high);
     counters_checked = 1;
   endtask
 
@@ -2164,6 +2192,14 @@ module tb_top;
     endcase
   endtask
 
+  // Note broken link words in the lists of the one stored crossing
+  function automatic void note_broken_words(int count);
+    longint crossing;
+    check(model_h.store.num() == 1, $sformatf(
+          "%0d crossings hold records where the broken words expect one", model_h.store.num()));
+    if (model_h.store.last(crossing) != 0) model_h.note_broken_words(crossing, count);
+  endfunction
+
   // Cut every free list where the read issued behind the cut meets a bad word
   task automatic test_flist_phantom();
     /* verilator no_inline_task */
@@ -2478,6 +2514,7 @@ module tb_top;
             ));
       flip_link_word(group, BAD_WORD, POINTER_BITS);
     end
+    note_broken_words(NUM_GROUPS);
     info($sformatf("pointer bits 0 and 1 flipped in sublist word %0d of every group", BAD_WORD));
     u_fast_cmd.wait_strobes(latency - 6);
     u_fast_cmd.send(FC_TRIG, 5'd4);
