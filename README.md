@@ -344,8 +344,9 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | Issue | Reason |
 |---|---|
 | Port reports of two units are stale, so the boundary check fails | The fingerprint of every unit of `tgr_top` covers `rtl/tgr_pkg.sv`, which changed for the fine time and again for the SCRUBBED count. The committed reports of `tgr_alloc` (laid out before the SCRUBBED count) and of `tgr_bucket` (laid out on release 1.0) were made from an earlier package, so `make -C syn boundary` refuses them and fails the 44 of its 147 chains that touch them. The new layouts of `tgr_ingress`, `tgr_walk`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` on this tree gave port reports equal to their earlier ones except for the fingerprint line. Their own RTL files are those of their layouts, but only a new layout shows whether the package changes alter their netlists. These units must be laid out again on this tree, and then the boundary check run, before release 2.0 is named. |
-| Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. LEAKED is checked exactly, and UNCORRECTABLE only between one and two reads of each broken word (4 to 8), because the specification does not say whether a walk reads a broken word that an earlier walk of the same crossing has already cut. On every seed run (221 and 1 to 10) it read 8. After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
-| GATED_HITS is checked as a range when an event is cut | The specification does not say how many hits of an event cut by a core reset, a counter clear or a register-file reset are counted, or how many of a truncated event's records the gate saw. The testbench then checks GATED_HITS between bounds, and exactly in every other case. `fine_truncated` checks its own events exactly. |
+| Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. LEAKED is checked exactly. UNCORRECTABLE is held between 4 and 8, the range the specification gives for four broken words under two served events that cover their crossing, because whether the second walk had started a list before the first walk cut it does not show at the ports. It read 8 on seed 221 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 fine_truncated_readable`). After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
+| GATED_HITS is checked as a range where the specification gives one | The testbench applies the table of gated hits of events in flight. An event received after the last COUNTER_CLEAR or register-file reset whose strobe fell in that cycle or later is counted exactly, and an event received by that cycle counts none. An event struck before that cycle, one still in flight and one cut by a core reset may count none to all of its gated hits, as the specification states. The reference model does not know the readable part of a truncated list, nor which records were dropped while a double-bit error is live, so those events are also checked between none and all of the gated hits of their window. `fine_truncated` and `fine_truncated_readable` check hits sent plus hits gated against the readable part exactly. A readback frame of GATED_HITS is held to the upper end only, and the `tgr_quad` bench keeps its own GATED_HITS formula. |
+| UNCORRECTABLE has no upper bound where a broken word is not placed | The specification bounds the reads of a broken link word by the served events that cover its crossing, but the `mixed` test flips words without knowing which list holds them, and the free-list reads have no bound of their own. There, UNCORRECTABLE is only held at or above the largest number of truncated events whose windows share no crossing. The directed tests that break one word per list of a known crossing (`link_error_data`, `counter_saturate`, `fine_truncated`, `fine_truncated_readable`) check the full range. |
 | `tgr_top` and `tgr_quad` not laid out | Every unit closes alone, but neither `tgr_top` nor `tgr_quad` has been laid out, so the 50 ps balance of the reference flops that the unit constraints assume is not checked. |
 | A walk chain steps every fourth cycle | The link response leaves `tgr_bucket` from flops two cycles after the read, so a chain can read its next link only in the fourth cycle after its last. A group reads one link a cycle while four or more of its chains are ready, and one every fourth cycle with a single chain (`make test`, `walk_rate`). With two or three ready chains it reads two or three links in four cycles. |
 | Prefetch loses link reads to the walk | The prefetch and the walk share the link read port of a group in alternating priority. With walk link reads in every cycle, a group allocates from its free list one entry every second cycle, and 0.75 to 0.78 a cycle with walk reads in half the cycles (`python3 dv/run_tests.py --seeds 8 alloc`). Allocation of fresh entries does not use the port. |
