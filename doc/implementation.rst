@@ -1217,7 +1217,7 @@ Unit         Router      Setup WC    Hold BC     Hold buffers  Reference latency
              violations
 ===========  ==========  ==========  ==========  ============  ====================  ==========  ==========
 tgr_ingress  0           +260.0 ps   +16.0 ps    591           205.2 ps              26.8 ps     passed
-tgr_alloc    @@ALLOC@@   @@ALLOC@@   @@ALLOC@@   @@ALLOC@@     @@ALLOC@@             @@ALLOC@@   @@ALLOC@@
+tgr_alloc    0           +58.2 ps    +1.5 ps     2,276         550.7 ps              117.5 ps    passed
 tgr_bucket   @@BUCKET@@  @@BUCKET@@  @@BUCKET@@  @@BUCKET@@    @@BUCKET@@            @@BUCKET@@  @@BUCKET@@
 tgr_expire   0           +632.9 ps   +17.8 ps    195           232.8 ps              28.1 ps     passed
 tgr_trig     0           +394.4 ps   +14.3 ps    62            214.5 ps              21.5 ps     passed
