@@ -1907,19 +1907,28 @@ quad_stall                     lanes stalled for long stretches
 quad_regs                      register-file reset, the APB decode of every select
                                value and an access in the first cycle after each
                                reset
-quad_svc_reset                 nine register-file resets with the lanes of one
-                               instance stalled and its service queue full: three in
-                               independent mode (one with monitor frames), one at
-                               each N, one at N = 2 with monitor frames and two
-                               during a Resize, with pulses of 1 to 5 cycles and a
-                               READBACK of ID in the first cycle after each. The
-                               frames from before the reset arrive in order and
-                               ahead of that READBACK, none of the four left in the
-                               queue does, no more arrive than the bound of the mode
-                               in force, and without monitor frames every readback
-                               frame that had left the queue arrives. The test
-                               prints each count against its bound and fails when a
-                               case held no frame
+quad_svc_reset                 twenty register-file resets with the lanes of one
+                               instance stalled and its service queue full: four in
+                               independent mode, one of them with monitor frames and
+                               no backlog and one with a backlog of monitor frames
+                               from instance PRBS mode, three during Enter with the
+                               stalled lane below N (N = 4, 2 and 1), one at each
+                               N, one at N = 2 with monitor frames, two in bonded
+                               PRBS mode, two during a Resize (from N = 2 and 4),
+                               two during a Leave (from N = 4 and 2), one during
+                               PRBS on at N = 4 and two during PRBS off, with pulses
+                               of 1 to 5 cycles and a READBACK of ID in the first
+                               cycle after each. The stalled lanes must offer a
+                               frame round, or a PRBS round in PRBS mode, and STATUS
+                               must show the step running before each reset that
+                               falls in a step. The frames
+                               from before the reset arrive in order and ahead of
+                               that READBACK, none of the four left in the queue
+                               does, and without monitor frames every readback frame
+                               that had left the queue arrives. Every case must
+                               deliver exactly the figure of its mode, except the
+                               one with monitor frames and no backlog, which must
+                               deliver 1 to 3
 quad_svc_recovery              four register-file resets in the recovery after a core
                                reset of ``tgr_agg`` toward bonded mode, two at N = 4,
                                one at N = 2 and one at N = 1, with every lane stalled
@@ -1929,9 +1938,8 @@ quad_svc_recovery              four register-file resets in the recovery after a
                                block before it. The frames from before the reset
                                arrive in order and ahead of the READBACK of the first
                                cycle after it, every frame that had left the queue
-                               arrives, and their count must equal the bound of 45.
-                               The test prints each count against the bound. It fails
-                               on this tree (see below) and is listed as known
+                               arrives, and their count must equal the figure of
+                               the recovery toward bonded mode, 37
 quad_svc_recovery_indep        nine register-file resets in the recovery after a core
                                reset of ``tgr_agg`` toward independent mode. Four
                                fall while a long event of another instance keeps the
@@ -1951,12 +1959,12 @@ quad_svc_recovery_indep        nine register-file resets in the recovery after a
                                set, count 0) and then the scrambled blocks of its
                                instance unchanged and in order. The frames from
                                before the reset arrive in order and ahead of the
-                               READBACK of the first cycle after it, at most 45 of
+                               READBACK of the first cycle after it, at most 5 of
                                them, and with the lanes stalled and no monitor frames
                                every frame that had left the queue arrives. Every
                                instance then sends a readback frame and an event. The
-                               test prints each count against the bound and does not
-                               require the bound to be reached
+                               test prints each count against the figure and does
+                               not require the figure to be reached
 quad_svc_standalone            four register-file resets with standalone instance 0
                                in raw mode and its frames decoded: two with its lane
                                held and six frames written, one with its lane held
@@ -2015,38 +2023,70 @@ may be lost, and after a reset of ``tgr_agg`` or the register files the
 frame, abort and marker counters are only checked for range.
 
 Frames that a chip instance has sent can wait in ``tgr_agg``, where the ports
-do not show them, so for a chip instance the model checks the bound of the
-mode in force in cycle ``R``: 3 in independent mode, 41 + N bonded at N
-lanes and 45 while a step or the recovery runs. The bench knows the mode in
-force from a STATUS read of ``tgr_agg`` that shows no step running and the
-mode that MODE holds, until the next MODE write, core reset of ``tgr_agg``
-or register-file reset while bonded, and takes 45 otherwise. A frame counts
-against the bound only when its service block was taken on a chip lane after
-cycle ``R``, and the frames from before the reset that arrive must be the
-first ones of its queue, in order. A standalone instance whose frames the
+do not show them, so for a chip instance the model checks the figure that the
+specification gives for the mode in force in cycle ``R``:
+
+=====================================  =========
+Mode in force in cycle ``R``           Figure
+=====================================  =========
+Independent, no step running           3
+Bonded at ``N`` lanes, no step         41 + N
+Bonded PRBS mode, no step              37
+Enter                                  38
+Leave, Resize or PRBS on from ``N``    41 + N
+PRBS off                               41
+Recovery toward bonded mode            37
+Recovery toward independent mode       5
+=====================================  =========
+
+The bench follows the mode in force from the ports and STATUS. A STATUS read
+that shows no step running gives the mode, and the mode that the bench had
+followed must agree with it or have a figure that is no smaller. A MODE
+write, or the MODE reset of a register-file reset, starts the step that
+applies from the next cycle, and a core reset of ``tgr_agg`` starts the
+recovery toward the mode that MODE holds in the first cycle after it. A step
+ends in the cycle in which lane 0 offers its last round: the first marker
+round of Enter and of the recovery toward bonded mode, the marker round of
+the new N of a Resize, the last marker round of a Leave, and the first frame
+or idle round after PRBS off. Three changes cannot be seen at the ports, so
+the bench keeps the larger figure until the next STATUS read with no step
+running. The first PRBS round that ends PRBS on is not told apart from a
+frame round, so 41 + N is kept in the bonded PRBS mode that follows. The end
+of the recovery toward independent mode shows only in STATUS, so 5 is kept,
+or 38 once MODE asks for bonded mode. A step that ``tgr_agg`` starts later
+than the cycle after the MODE write is covered, because its figure is never
+smaller than that of the mode it leaves. During a core reset of ``tgr_agg``
+the bench takes 45, and after a marker round of another N than the one it
+follows, 41 + N of that marker. A frame counts against the figure only when
+its service block was taken on a chip lane after cycle ``R``, and the frames
+from before the reset that arrive must be the first ones of its queue, in
+order. A standalone instance whose frames the
 bench decodes, which happens only in raw mode, is checked by the rule of
 ``tgr_top``: at most two frames, and none when its lane offers no block in
 cycle ``R + 1``. The frames of a standalone instance in normal mode are not
 decoded, because its blocks are compared with those of its chip twin, so no
 survivor rule applies to it.
 
-quad_svc_recovery does not reach the bound of 45. On its listed seed and on
-seeds 1 to 3 (``python3 dv/run_tests.py --seeds 3 quad_svc_recovery``), every
-one of its four cases delivers 37 frames from before the reset, at N = 1, 2
-and 4 alike, and every other check of the test passes. Toward bonded mode the
-raw blocks of the recovery go to the source FIFOs, and the lanes carry no
-frame of an instance before the marker round of count 0, which ends the
-recovery. The four lane registers that the bound counts therefore never hold
-a frame while the recovery runs. The test keeps the bound of the
-specification as its target and is listed as known.
+On its listed seed and on seeds 1 to 3 (``python3 dv/run_tests.py --seeds 3
+quad_svc_reset``), every case of quad_svc_reset that is built to reach its
+figure delivers exactly that figure: 3 in independent mode and after the
+monitor backlog, 38 in Enter, 42, 43 and 45 bonded at N = 1, 2 and 4, 43 at
+N = 2 with monitor frames, 37 in bonded PRBS mode, 43 and 45 during a Resize
+from N = 2 and 4, 45 and 43 during a Leave from N = 4 and 2, 45 during PRBS on
+at N = 4 and 41 during PRBS off. The case with monitor frames and no backlog
+delivers 1. quad_svc_recovery delivers 37 frames in each of its four cases,
+at N = 1, 2 and 4 alike, on its listed seed and on seeds 1 to 3.
 
 quad_svc_recovery_indep resets the register files in the recovery toward
 independent mode. On its listed seed and on seeds 1 to 3
 (``python3 dv/run_tests.py --seeds 3 quad_svc_recovery_indep``) its nine
-cases deliver 1 to 5 frames from before the reset, far below the bound of
-45, because toward independent mode a frame waits only in the instance lane,
-the input stage and the lane register of its own lane. The held frames are
-exactly those that had left the queue in every case that checks it. Once the
+cases deliver 1 to 5 frames from before the reset against the figure of 5.
+Three cases reach it on every seed run: the two with stalled lanes and one
+single take, with the raw request set or cleared, and the one with stalled
+lanes and monitor frames after the request is cleared. The two cases whose
+frames are queued during the ``tgr_agg`` reset hold 3, because no event of
+another instance keeps the request set. The held frames are exactly those
+that had left the queue in every case that checks it. Once the
 request is cleared, an instance leaves raw mode in the first cycle in which
 its raw lane offers no block, and the recovery ends when the last raw block
 has left the input stages. The test therefore holds the frames back with

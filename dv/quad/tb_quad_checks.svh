@@ -8,39 +8,146 @@
   longint unsigned agg_reads = 0;
   longint unsigned unmapped_accesses = 0;
 
-  // Mode in force as the bench knows it
-  // It is known from a STATUS read that shows no step running and the mode
-  // that MODE holds, until MODE is written, tgr_agg is reset or a
-  // register-file reset starts a Leave.
-  bit force_known = 0;
-  int force_lanes = 0;
+  // Mode in force in tgr_agg, followed for the survivor bound of a register-file reset
+  // A STATUS read with no step running gives the mode. A MODE write, or the
+  // MODE reset of a register-file reset, starts the step that applies from
+  // the next cycle, and a core reset of tgr_agg starts the recovery toward
+  // the MODE of the first cycle after it. A step ends when lane 0 offers its
+  // last round: the first marker round of Enter and of the recovery toward
+  // bonded mode, the marker round of the new N of a Resize, the last marker
+  // round of a Leave, and the first frame or idle round after PRBS off.
+  // Where the ports cannot tell two modes apart, the larger figure is kept
+  // until a STATUS read shows no step running. A step that starts later
+  // than the next cycle holds no more than the mode it leaves. The first
+  // PRBS round of PRBS on looks like a frame round, so PRBS on keeps 41 + N
+  // in bonded PRBS mode. The recovery toward independent mode ends unseen,
+  // so it keeps 5, or 38 of Enter once MODE asks for bonding. A core reset
+  // of tgr_agg is taken as 45 while it lasts.
+  force_e force_state = FORCE_UNSURE;
+  int force_lanes = LANES;
+  int force_target = 0;
+  bit force_agg_reset = 1;
+  longint unsigned force_changes = 0;
 
-  function automatic void note_status(logic [31:0] value);
-    bit bonded;
-    int lanes;
-    bonded = value[tgr_agg_pkg::STATUS_BONDED_BIT];
-    lanes = 1 << value[tgr_agg_pkg::STATUS_LANES_LSB+:2];
-    if (value[tgr_agg_pkg::STATUS_CHANGE_BIT]) return;
-    if (bonded != agg_model.mode[0]) return;
-    if (bonded && (value[tgr_agg_pkg::STATUS_LANES_LSB+:2] != agg_model.mode[2:1] ||
-                   value[tgr_agg_pkg::STATUS_PRBS_BIT] != agg_model.mode[3])) begin
-      return;
-    end
-    force_known = 1;
-    force_lanes = bonded ? lanes : 0;
+  function automatic int mode_lanes_of(logic [31:0] value);
+    if (!value[0]) return 0;
+    return 1 << value[2:1];
   endfunction
 
-  always @(posedge clk) begin
-    if (!agg_rst_n) force_known = 0;
-  end
+  function automatic void force_set(force_e state, int lanes, int target = 0);
+    if (verbose && (state != force_state || lanes != force_lanes)) begin
+      info($sformatf("mode in force followed to %s at %0d lanes", state.name(), lanes));
+    end
+    if (state != force_state) force_changes++;
+    force_state  = state;
+    force_lanes  = lanes;
+    force_target = target;
+  endfunction
+
+  // A STATUS read with no step running shows the mode in force
+  // The mode followed so far must be that mode, or a step or recovery
+  // whose figure is no smaller.
+  function automatic void note_status(logic [31:0] value);
+    force_e state;
+    int lanes;
+    bit agrees;
+    if (!agg_rst_n || value[tgr_agg_pkg::STATUS_CHANGE_BIT]) return;
+    lanes = 1 << value[tgr_agg_pkg::STATUS_LANES_LSB+:2];
+    if (!value[tgr_agg_pkg::STATUS_BONDED_BIT]) begin
+      state = FORCE_INDEPENDENT;
+      lanes = 0;
+    end else if (value[tgr_agg_pkg::STATUS_PRBS_BIT]) begin
+      state = FORCE_PRBS;
+    end else begin
+      state = FORCE_BONDED;
+    end
+    if (force_state inside {FORCE_INDEPENDENT, FORCE_BONDED, FORCE_PRBS}) begin
+      agrees = force_state == state && force_lanes == lanes;
+    end else begin
+      agrees = held_frames_bound(force_state, force_lanes) >= held_frames_bound(state, lanes);
+    end
+    check(agrees, $sformatf(
+          "STATUS 0x%08h shows no step running, the bench followed %s at %0d lanes", value,
+          force_state.name(), force_lanes));
+    force_set(state, lanes);
+  endfunction
+
+  // Follow the mode in force from lane 0 and MODE, once a cycle
+  // A marker round of another N than expected leaves the bench unsure below
+  // 41 + N of that marker.
+  function automatic void force_follow();
+    logic [SCRAMBLER_BITS-1:0] history;
+    logic [63:0] payload;
+    logic [31:0] mode;
+    block_kind_e kind;
+    bit last;
+    int lanes;
+    if (!agg_rst_n || agg_model == null) begin
+      force_agg_reset = 1;
+      force_set(FORCE_UNSURE, LANES);
+      return;
+    end
+    mode = agg_model.mode;
+    if (force_agg_reset) begin
+      force_agg_reset = 0;
+      if (mode[0]) force_set(FORCE_RECOVERY_BONDED, mode_lanes_of(mode));
+      else force_set(FORCE_RECOVERY_INDEPENDENT, 0);
+    end
+
+    // Read the block offered on lane 0 in this cycle
+    kind = KIND_OTHER;
+    last = 0;
+    lanes = 0;
+    if (lane_valid[0]) begin
+      history = g_lane[0].u_lane.history;
+      payload = descramble(history, lane_block[0][65:2]);
+      kind = block_kind({payload, lane_block[0][1:0]});
+      last = payload[tgr_agg_pkg::MARKER_LAST_BIT];
+      lanes = 1 << payload[tgr_agg_pkg::MARKER_LANES_LSB+:2];
+    end
+
+    // End the step whose last round is offered
+    if (kind == KIND_MARKER && !last) begin
+      case (force_state)
+        FORCE_ENTER, FORCE_RECOVERY_BONDED: force_set(FORCE_BONDED, lanes);
+        FORCE_RESIZE: if (lanes == force_target) force_set(FORCE_BONDED, lanes);
+        FORCE_LEAVE, FORCE_BONDED, FORCE_PRBS, FORCE_PRBS_ON, FORCE_PRBS_OFF:
+        if (lanes != force_lanes) force_set(FORCE_UNSURE, lanes);
+        default: force_set(FORCE_UNSURE, lanes);
+      endcase
+    end else if (kind == KIND_MARKER && force_state == FORCE_LEAVE) begin
+      force_set(FORCE_INDEPENDENT, 0);
+    end else if (lane_valid[0] && kind != KIND_MARKER && kind != KIND_DATA &&
+                 force_state == FORCE_PRBS_OFF) begin
+      force_set(FORCE_BONDED, force_lanes);
+    end
+
+    // Start the step that applies
+    case (force_state)
+      FORCE_INDEPENDENT, FORCE_RECOVERY_INDEPENDENT: begin
+        if (mode[0]) force_set(FORCE_ENTER, 0, mode_lanes_of(mode));
+      end
+      FORCE_BONDED: begin
+        if (!mode[0]) force_set(FORCE_LEAVE, force_lanes);
+        else if (mode_lanes_of(mode) != force_lanes)
+          force_set(FORCE_RESIZE, force_lanes, mode_lanes_of(mode));
+        else if (mode[3]) force_set(FORCE_PRBS_ON, force_lanes);
+      end
+      FORCE_PRBS: begin
+        if (!mode[3] || mode_lanes_of(mode) != force_lanes) force_set(FORCE_PRBS_OFF, force_lanes);
+      end
+      default: ;
+    endcase
+  endfunction
 
   // Give each chip model the bound of the mode in force and its lane level
   // A standalone instance whose frames the bench decodes takes the rule of
   // tgr_top, settled from the offers on its own lane.
   always @(negedge clk) begin
+    force_follow();
     for (int k = 0; k < INSTANCES; k++) begin
       if (models[k] != null) begin
-        models[k].lane_frames = held_frames_bound(force_known, force_lanes);
+        models[k].lane_frames = held_frames_bound(force_state, force_lanes);
         models[k].lane_raw = probe_raw[k];
       end
       if (models[INSTANCES+k] != null && board_active[INSTANCES+k]) begin
@@ -56,7 +163,6 @@
     logic [31:0] mask;
     bit error;
     if (!presetn) begin
-      if (force_lanes != 0) force_known = 0;
       agg_model.apb_reset();
       u_rx.am_period = agg_model.am_period;
       u_rx.am_period_changed = 1;
@@ -68,7 +174,6 @@
             u_rx.am_period = int'(pwdata);
             u_rx.am_period_changed = 1;
           end
-          if (paddr[11:0] == tgr_agg_pkg::AGG_REG_MODE && !pslverr) force_known = 0;
           check(agg_model.write(paddr[11:0], pwdata, pstrb, pslverr), $sformatf(
                 "tgr_agg: APB write 0x%08h to 0x%03h (strobe %b) answered error %0d",
                 pwdata,

@@ -147,18 +147,43 @@ package tb_quad_pkg;
   header_take_t service_takes[BOARDS][$];
   longint unsigned service_misses = 0;
 
-  // Service frames of an instance that a register-file reset can leave in flight
-  // The bound is that of the mode in force in the first cycle of the reset:
-  // the instance lane, the input stage and the lane register in independent
-  // mode, and with bonding the two places of a raw instance lane, the input
-  // stage, the source FIFO and 5 + N between it and the lanes.
-  localparam int HELD_INDEPENDENT = 3;
-  localparam int HELD_BONDED_BASE = 2 + 2 + tgr_agg_pkg::SRC_DEPTH + 5;
+  // Mode in force in tgr_agg as the bench follows it
+  // FORCE_UNSURE stands for any mode at up to the N that the bench holds for it.
+  typedef enum int {
+    FORCE_UNSURE,
+    FORCE_INDEPENDENT,
+    FORCE_BONDED,
+    FORCE_PRBS,
+    FORCE_ENTER,
+    FORCE_LEAVE,
+    FORCE_RESIZE,
+    FORCE_PRBS_ON,
+    FORCE_PRBS_OFF,
+    FORCE_RECOVERY_BONDED,
+    FORCE_RECOVERY_INDEPENDENT
+  } force_e;
 
-  function automatic int held_frames_bound(bit known, int lanes);
-    if (!known) return HELD_BONDED_BASE + LANES;
-    if (lanes == 0) return HELD_INDEPENDENT;
-    return HELD_BONDED_BASE + lanes;
+  // Service frames of an instance that a register-file reset can leave in flight
+  // The raw path is the instance lane and the input stage at two frames
+  // each, the source FIFO and the frame taken from the FIFO heads. Bonded at
+  // N lanes adds the 4 frames that wait for a frame round and one in each
+  // lane register.
+  localparam int HELD_INDEPENDENT = 3;
+  localparam int HELD_RAW_PATH = 2 + 2 + tgr_agg_pkg::SRC_DEPTH + 1;
+  localparam int HELD_ENTER = HELD_RAW_PATH + 1;
+  localparam int HELD_PRBS_OFF = HELD_RAW_PATH + 4;
+  localparam int HELD_BONDED_BASE = HELD_RAW_PATH + 4;
+  localparam int HELD_RECOVERY_INDEPENDENT = 5;
+
+  function automatic int held_frames_bound(force_e state, int lanes);
+    case (state)
+      FORCE_INDEPENDENT: return HELD_INDEPENDENT;
+      FORCE_PRBS, FORCE_RECOVERY_BONDED: return HELD_RAW_PATH;
+      FORCE_ENTER: return HELD_ENTER;
+      FORCE_PRBS_OFF: return HELD_PRBS_OFF;
+      FORCE_RECOVERY_INDEPENDENT: return HELD_RECOVERY_INDEPENDENT;
+      default: return HELD_BONDED_BASE + lanes;
+    endcase
   endfunction
 
   // Frames delivered per source
@@ -176,7 +201,8 @@ package tb_quad_pkg;
       models[k] = new();
 
       // The bench sets the bound of a chip instance from the mode in force
-      models[k].lane_frames = k < INSTANCES ? held_frames_bound(0, 0) : LANE_FRAMES_RAW;
+      models[k].lane_frames =
+          k < INSTANCES ? held_frames_bound(FORCE_UNSURE, LANES) : LANE_FRAMES_RAW;
       boards[k] = new(models[k]);
       boards[k].monitor_allowed = 0;
       drain_boards[k].delete();

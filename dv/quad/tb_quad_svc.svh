@@ -5,6 +5,19 @@
   localparam int SVC_STEP_LIMIT = 12;
   localparam int SVC_QUEUE_FRAMES = 4;
   localparam int SVC_POLL_LIMIT = 40;
+  localparam int SVC_MONITOR_PERIOD = 32;
+  localparam logic [31:0] SVC_LANE_PRBS_MONITOR = 32'd3;
+  localparam logic [31:0] SVC_LANE_MONITOR = 32'd2;
+
+  // Step running, or PRBS mode in force, at the reset of a bonded trial
+  typedef enum int {
+    SVC_NO_STEP,
+    SVC_RESIZE,
+    SVC_LEAVE,
+    SVC_PRBS_ON,
+    SVC_PRBS_MODE,
+    SVC_PRBS_OFF
+  } svc_step_e;
 
   // Outcome of one reset case
   typedef struct {
@@ -133,13 +146,15 @@
             "%s: %0d frames from before the reset arrived, the bound of %0d was not reached", what,
             survived + monitors, bound));
     end
-    info($sformatf(
-         "%s: %0d readback and %0d monitor frames from before the reset arrived, %0d left the queue, bound %0d%s",
-         what, survived, monitors, held, bound, pick(survived + monitors == bound, " (reached)", "")));
-    svc_cases.push_back('{what, bound, held, survived + monitors});
+    info($sformatf("%s: %0d readback and %0d monitor frames from before the reset arrived%s, bound %0d%s",
+                   what, survived, monitors, exact ? $sformatf(", %0d left the queue", held) : "",
+                   bound, pick(survived + monitors == bound, " (reached)", "")));
+    svc_cases.push_back('{what, bound, exact ? held : -1, survived + monitors});
   endtask
 
   // Independent mode: hold the frames in the instance lane, the input stage and the lane register
+  // With monitor frames and no backlog only one is held, so only the bound
+  // is checked then.
   task automatic svc_independent(int k, bit with_monitor, int cycles_low);
     /* verilator no_inline_task */
     int accepted;
@@ -178,29 +193,166 @@
     svc_pulse(k, cycles_low);
     lane_hold(k, 0);
     repeat (20 * SVC_SETTLE_CYCLES) @(negedge clk);
-    svc_judge(k, what, HELD_INDEPENDENT, first, accepted, !with_monitor);
+    svc_judge(k, what, held_frames_bound(FORCE_INDEPENDENT, 0), first, accepted, !with_monitor,
+              !with_monitor);
   endtask
 
-  // Bonded mode: fill the instance lane, the input stage, the source FIFO and the lanes
-  task automatic svc_bonded(int k, int lanes, bit with_monitor, bit with_step, int cycles_low);
+  // Independent mode with a backlog of monitor frames
+  // In instance PRBS mode every PRBS block taken is a slot and no service
+  // frame leaves, so monitor frames fill the queue. After PRBS mode ends
+  // behind the stalled lane, single takes bring the first of them to the
+  // lane register, with the next two in the input stage and the instance
+  // lane.
+  task automatic svc_backlog(int k, int cycles_low);
     /* verilator no_inline_task */
+    int accepted;
+    int first;
+    int steps;
+    string what;
+    what = $sformatf("independent, instance %0d, monitor backlog from PRBS mode, pulse of %0d cycles",
+                     k, cycles_low);
+    info(what);
+
+    // Build the backlog on the running lane
+    monitor(k, 1, SVC_MONITOR_PERIOD);
+    inst_write(k, REG_LANE_CTRL, SVC_LANE_PRBS_MONITOR);
+    repeat ((SVC_QUEUE_FRAMES + 2) * SVC_MONITOR_PERIOD * tgr_agg_pkg::BLOCK_CYCLES) @(negedge clk);
+    lane_hold(k, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+    inst_write(k, REG_LANE_CTRL, SVC_LANE_MONITOR);
+    first = boards[k].readback_log.size();
+    svc_written_first = svc_written.size();
+
+    // Take single blocks until the lane register offers a monitor frame
+    steps = 0;
+    while (!lane_offers_service(k) && steps < SVC_STEP_LIMIT) begin
+      lane_take_one(k);
+      lane_settle(k);
+      steps++;
+    end
+    check(lane_offers_service(k), $sformatf("%s: lane %0d offers no service block after %0d takes",
+                                            what, k, steps));
+    svc_fill(k, accepted);
+    monitor(k, 0);
+    svc_pulse(k, cycles_low);
+    lane_hold(k, 0);
+    repeat (20 * SVC_SETTLE_CYCLES) @(negedge clk);
+    svc_judge(k, what, held_frames_bound(FORCE_INDEPENDENT, 0), first, accepted, 0, 1);
+  endtask
+
+  // Enter with lane k stalled behind the last scrambled frame of instance k
+  // MODE is written while instance k still offers a frame behind the two
+  // blocks of its stalled lane. Lane k then takes those two, so the level of
+  // the instance turns raw at the block choice right after that frame, and
+  // its raw frames queue behind it while Enter waits for lane k. Lane k is
+  // below N.
+  task automatic svc_enter(int k, int lanes, int cycles_low);
+    /* verilator no_inline_task */
+    agg_status_t status;
+    int accepted;
+    int more;
+    int first;
+    int steps;
+    int bound;
+    string what;
+    what = $sformatf("Enter toward N = %0d, instance %0d, pulse of %0d cycles", lanes, k,
+                     cycles_low);
+    info(what);
+    if (mode_lanes != 0) change_mode(0);
+    lane_hold(k, 1);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+    first = boards[k].readback_log.size();
+    svc_written_first = svc_written.size();
+    svc_fill(k, accepted);
+
+    // Bring frames of the instance to the lane register, the input stage and its port
+    steps = 0;
+    while (!lane_offers_service(k) && steps < SVC_STEP_LIMIT) begin
+      lane_take_one(k);
+      lane_settle(k);
+      svc_fill(k, more);
+      accepted += more;
+      steps++;
+    end
+    check(lane_offers_service(k) && probe_valid[k] && !probe_ready[k] && !probe_raw[k], $sformatf(
+          "%s: lane %0d offers no service block, or instance %0d offers no scrambled block behind it",
+          what, k, k));
+
+    // Ask for bonding, then let the lane take the two blocks ahead of the offered frame
+    set_mode(lanes);
+    repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+    check(probe_raw_req[k] && !probe_raw[k] && probe_valid[k], $sformatf(
+          "%s: raw request %0d, level %0d, block offered %0d at instance %0d after the MODE write",
+          what, probe_raw_req[k], probe_raw[k], probe_valid[k], k));
+    for (int step = 0; step < 2; step++) begin
+      lane_take_one(k);
+      lane_settle(k);
+    end
+    check(lane_offers_service(k) && probe_raw[k], $sformatf(
+          "%s: lane %0d offers no service block, or instance %0d is not raw, after two takes", what,
+          k, k));
+    svc_fill(k, more);
+    accepted += more;
+    read_status(status);
+    check(status.change && !status.bonded, $sformatf(
+          "%s: STATUS bonded %0d change %0d before the register-file reset, expected Enter running",
+          what, status.bonded, status.change));
+    bound = held_frames_bound(FORCE_ENTER, 0);
+    svc_pulse(k, cycles_low);
+    check(models[k].reset_bound == bound, $sformatf(
+          "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound, bound));
+
+    // MODE reads 0 after the reset, so a Leave follows the Enter
+    mode_lanes = 0;
+    mode_prbs  = 0;
+    drain_events();
+    wait_mode();
+    repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
+    svc_judge(k, what, bound, first, accepted, 1, 1);
+  endtask
+
+  function automatic int svc_resize_target(int lanes);
+    return lanes == 4 ? 2 : 4;
+  endfunction
+
+  function automatic string svc_step_text(svc_step_e step, int lanes);
+    case (step)
+      SVC_RESIZE: return $sformatf(", Resize toward N = %0d running", svc_resize_target(lanes));
+      SVC_LEAVE: return ", Leave running";
+      SVC_PRBS_ON: return ", PRBS on running";
+      SVC_PRBS_MODE: return ", PRBS mode";
+      SVC_PRBS_OFF: return ", PRBS off running";
+      default: return "";
+    endcase
+  endfunction
+
+  // Bonded mode: fill the instance lane, the input stage, the source FIFO and the lanes
+  // A step is started after the fill with the lanes still stalled, so the
+  // round that would end it is never offered before the reset.
+  task automatic svc_bonded(int k, int lanes, bit with_monitor, svc_step_e step, int cycles_low);
+    /* verilator no_inline_task */
+    agg_status_t status;
     int accepted;
     int more;
     int first;
     int bound;
+    bit prbs;
+    bit offers;
+    force_e state;
     string what;
     what = $sformatf("bonded N = %0d, instance %0d, %s%s, pulse of %0d cycles", lanes, k,
-                     pick(with_monitor, "monitor on", "monitor off"),
-                     pick(with_step, ", Resize running", ""), cycles_low);
+                     pick(with_monitor, "monitor on", "monitor off"), svc_step_text(step, lanes),
+                     cycles_low);
     info(what);
-    change_mode(lanes);
+    prbs = step inside {SVC_PRBS_MODE, SVC_PRBS_OFF};
+    change_mode(lanes, prbs);
     for (int l = 0; l < lanes; l++) lane_hold(l, 1);
     repeat (SVC_SETTLE_CYCLES) @(negedge clk);
 
     // Raw slots pass while the lanes are stalled, so monitor frames fill the FIFO
     if (with_monitor) begin
-      monitor(k, 1, 32);
-      repeat (5 * 32 * tgr_agg_pkg::BLOCK_CYCLES) @(negedge clk);
+      monitor(k, 1, SVC_MONITOR_PERIOD);
+      repeat (5 * SVC_MONITOR_PERIOD * tgr_agg_pkg::BLOCK_CYCLES) @(negedge clk);
     end
     first = boards[k].readback_log.size();
     svc_written_first = svc_written.size();
@@ -209,12 +361,43 @@
     svc_fill(k, more);
     accepted += more;
     if (with_monitor) monitor(k, 0);
-    bound = held_frames_bound(1, lanes);
-    if (with_step) begin
-      set_mode(lanes == 4 ? 2 : 4);
-      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
-      bound = held_frames_bound(0, 0);
+
+    // Check the round that the stalled lanes offer
+    offers = 1;
+    for (int l = 0; l < lanes; l++) begin
+      if (prbs) offers &= lane_valid[l] && lane_block[l][1:0] == SYNC_DATA;
+      else offers &= lane_offers_service(l);
     end
+    check(offers, $sformatf("%s: the stalled lanes offer no %s round", what,
+                            pick(prbs, "PRBS", "frame")));
+
+    // Start the step with the lanes stalled
+    state = prbs ? FORCE_PRBS : FORCE_BONDED;
+    case (step)
+      SVC_RESIZE: begin
+        set_mode(svc_resize_target(lanes));
+        state = FORCE_RESIZE;
+      end
+      SVC_LEAVE: begin
+        set_mode(0);
+        state = FORCE_LEAVE;
+      end
+      SVC_PRBS_ON: begin
+        set_mode(lanes, 1);
+        state = FORCE_PRBS_ON;
+      end
+      SVC_PRBS_OFF: begin
+        set_mode(lanes, 0);
+        state = FORCE_PRBS_OFF;
+      end
+      default: ;
+    endcase
+    if (!(step inside {SVC_NO_STEP, SVC_PRBS_MODE})) begin
+      repeat (SVC_SETTLE_CYCLES) @(negedge clk);
+      read_status(status);
+      check(status.change, $sformatf("%s: STATUS shows no step running before the reset", what));
+    end
+    bound = held_frames_bound(state, lanes);
     svc_fill(k, more);
     accepted += more;
     svc_pulse(k, cycles_low);
@@ -227,7 +410,7 @@
     drain_events();
     wait_mode();
     repeat (4 * SVC_SETTLE_CYCLES) @(negedge clk);
-    svc_judge(k, what, bound, first, accepted, !with_monitor);
+    svc_judge(k, what, bound, first, accepted, !with_monitor, 1);
   endtask
 
   // Recovery toward bonded mode with every lane held
@@ -283,7 +466,7 @@
       check(lane_blocks(l) == taken[l], $sformatf(
             "%s: lane %0d took %0d blocks while stalled", what, l, lane_blocks(l) - taken[l]));
     end
-    bound = held_frames_bound(0, 0);
+    bound = held_frames_bound(FORCE_RECOVERY_BONDED, lanes);
     svc_pulse(k, cycles_low);
     check(models[k].reset_bound == bound, $sformatf(
           "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound, bound));
@@ -316,9 +499,9 @@
     run_quiet(200);
     drain_events();
     foreach (svc_cases[i]) begin
-      info($sformatf("case %0d, %s: %0d of at most %0d frames survived, %0d had left the queue", i,
-                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].bound,
-                     svc_cases[i].held));
+      info($sformatf("case %0d, %s: %0d of at most %0d frames survived%s", i, svc_cases[i].what,
+                     svc_cases[i].survived, svc_cases[i].bound, svc_cases[i].held < 0 ? "" :
+                     $sformatf(", %0d had left the queue", svc_cases[i].held)));
     end
     for (int j = 0; j < INSTANCES; j++) check_counters(j);
     check_agg_counters(0);
@@ -426,20 +609,33 @@
     for (int j = 0; j < INSTANCES; j++) g_enable(j, 0);
     run_quiet(20);
 
-    // Independent mode
+    // Reset in independent mode, the last after a monitor backlog
     k = int'(urange(0, INSTANCES - 1));
     svc_independent(k, 0, 1);
     svc_independent((k + 1) % INSTANCES, 0, 5);
     svc_independent((k + 2) % INSTANCES, 1, 1);
+    svc_backlog((k + 3) % INSTANCES, 2);
     run_quiet(20);
 
-    // Bonded mode at every N, then with a step running
-    svc_bonded(int'(urange(0, INSTANCES - 1)), 1, 0, 0, 1);
-    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, 0, 4);
-    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, 0, 1);
-    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 1, 0, 3);
-    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, 1, 1);
-    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, 1, 2);
+    // Reset during Enter with a stalled lane below N
+    svc_enter(int'(urange(0, INSTANCES - 1)), 4, 1);
+    svc_enter(int'(urange(0, 1)), 2, 3);
+    svc_enter(0, 1, 1);
+
+    // Reset bonded at every N, in PRBS mode and with a step running
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 1, 0, SVC_NO_STEP, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, SVC_NO_STEP, 4);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, SVC_NO_STEP, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 1, SVC_NO_STEP, 3);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, SVC_PRBS_MODE, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 1, 0, SVC_PRBS_MODE, 2);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, SVC_RESIZE, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, SVC_RESIZE, 2);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, SVC_LEAVE, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, SVC_LEAVE, 3);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, SVC_PRBS_ON, 1);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 2, 0, SVC_PRBS_OFF, 2);
+    svc_bonded(int'(urange(0, INSTANCES - 1)), 4, 0, SVC_PRBS_OFF, 1);
 
     // Events and counters after the resets
     for (int j = 0; j < INSTANCES; j++) g_enable(j, 1);
@@ -447,9 +643,9 @@
     run_quiet(200);
     drain_events();
     foreach (svc_cases[i]) begin
-      info($sformatf("case %0d, %s: %0d of at most %0d frames survived, %0d had left the queue", i,
-                     svc_cases[i].what, svc_cases[i].survived, svc_cases[i].bound,
-                     svc_cases[i].held));
+      info($sformatf("case %0d, %s: %0d of at most %0d frames survived%s", i, svc_cases[i].what,
+                     svc_cases[i].survived, svc_cases[i].bound, svc_cases[i].held < 0 ? "" :
+                     $sformatf(", %0d had left the queue", svc_cases[i].held)));
     end
     for (int j = 0; j < INSTANCES; j++) check_counters(j);
     check_agg_counters(0);

@@ -391,6 +391,7 @@
     int more;
     int agg_cycles;
     int waited;
+    int bound;
     bit error;
     bit exact;
     string what;
@@ -474,9 +475,9 @@
                    status.bonded, status.change, status.raw, status.lane_on));
     check(status.change && !status.bonded, $sformatf(
           "%s: the recovery had ended by the first read after the register-file reset", what));
-    check(models[k].reset_bound == held_frames_bound(0, 0), $sformatf(
-          "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound,
-          held_frames_bound(0, 0)));
+    bound = held_frames_bound(FORCE_RECOVERY_INDEPENDENT, 0);
+    check(models[k].reset_bound == bound, $sformatf(
+          "%s: the model took the bound %0d, expected %0d", what, models[k].reset_bound, bound));
     info($sformatf("%s: raw request %b and levels %b in cycle R, %0d cycles after the tgr_agg reset%s",
                    what, indep_request_at_reset, indep_levels_at_reset,
                    indep_reset_cycle - indep_agg_release,
@@ -505,7 +506,7 @@
     // Judge the lanes and the survivors
     exact = stalled && !with_monitor;
     for (int l = 0; l < LANES; l++) indep_decode(l, what);
-    indep_survivors(k, what, first, held_frames_bound(0, 0), accepted, exact);
+    indep_survivors(k, what, first, bound, accepted, exact);
     indep_logging = 0;
   endtask
 

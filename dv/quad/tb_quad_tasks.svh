@@ -571,6 +571,8 @@
          mode_changes,
          mode_wait_worst
          ));
+    info($sformatf("mode in force followed through %0d changes, last %s at %0d lanes",
+                   force_changes, force_state.name(), force_lanes));
     check(striping_errors == 0, $sformatf("%0d rounds break the striping rule", striping_errors));
     check(header_misses == 0, $sformatf("%0d delivered headers never taken on a lane",
                                         header_misses));
