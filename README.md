@@ -361,7 +361,7 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | The boundary check states the group numbering of the netlists | The port reports do not show how a netlist numbers the elements of an unpacked group array, so `syn/boundary.py` states the rule of the slang front end once (left-bound element in the top bits), as confirmed on a small module. If a new front end numbered the unpacked arrays the other way, the paired chains would be summed on the wrong groups without a warning. |
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
-| Survivors of a register-file reset are only bounded in `tgr_quad` | The specification gives the service frames that survive `i_presetn` exactly at `tgr_top` in normal mode, and as a bound elsewhere: two on a raw lane, and in `tgr_quad` 3, 41 + N or 45 by the mode in force, because frames wait in `tgr_agg` out of sight of the ports. Every `tgr_quad` test checks the bound and the order of the survivors. `quad_svc_reset` reaches each bound with the lanes stalled and the queue full, except 3 in independent mode with monitor frames (1 seen, no readback frame held) and 45 in a resize toward N = 4 (43 seen); it prints whether a bound was reached and does not check it. `quad_svc_recovery` resets the register files in the recovery after a core reset of `tgr_agg` and requires the bound of 45 to be reached. It sees 37 frames at every N on seeds 129, 1, 2 and 3, because the lanes carry no frame of an instance before the marker round that ends the recovery, so it fails its four reach checks and is listed as known; its order and count checks pass. The bound of 45 is loose for the recovery, and the specification does not give the recovery its own figure. A standalone instance on a raw lane is held to the rule of `tgr_top` (`quad_svc_standalone`, standalone 0 only). The order of monitor frames among readback frames across the reset is not checked, because the specification does not say in which cycle a monitor frame is queued. No test resets the register files in the recovery toward independent mode, and no test reaches 45 frames during the recovery after a core reset of `tgr_agg`. |
+| Survivors of a register-file reset in `tgr_quad` are checked against the figure of the mode the bench follows | The specification gives the service frames that survive `i_presetn` exactly at `tgr_top` in normal mode, and at most two on a raw lane. In `tgr_quad` it gives one upper figure per mode or step, because frames wait in `tgr_agg` out of sight of the ports: 3 in independent mode, 41 + N bonded, 37 in bonded PRBS mode, 38 in Enter, 41 + N in a Leave, Resize or PRBS on started at N, 41 in PRBS off, and 37 and 5 in the recoveries toward bonded and independent mode. Every `tgr_quad` test checks the figure of the mode that the bench follows from STATUS, MODE and the rounds on lane 0, and the order of the survivors. Three changes do not show at the ports, so the bench keeps the larger figure until a STATUS read shows no step running: 41 + N after PRBS on has ended, 5 after the recovery toward independent mode has ended (38 once MODE asks for bonding), and 45 during a core reset of `tgr_agg`. `quad_svc_reset` and `quad_svc_recovery` reach and require every figure except 5, with the lanes stalled and the queue full, on seeds 128 and 129 and on seeds 1 to 3. `quad_svc_recovery_indep` resets the register files nine times in the recovery toward independent mode, with the raw request set and cleared, the lanes stalled or free-running and readback and monitor frames queued, and reaches 5 in three of its cases, which it checks only as a limit. No test aims at a reset in the windows where the larger figure is kept. The figures of bonded PRBS mode and PRBS off were derived from the design and then reached by the tests. A standalone instance on a raw lane is held to the rule of `tgr_top` (`quad_svc_standalone`, standalone 0 only). The order of monitor frames among readback frames across the reset is not checked, because the specification does not say in which cycle a monitor frame is queued. |
 | A raw head leaving an input stage at an instance reset is aimed at only while the raw request is set | `agg_stage_raw_head` starts the core reset of an instance in the cycle in which the raw head of its input stage leaves toward its lane, in the recovery toward independent mode, three times for each head kind (header, data block, trailer, service block) on a free-running lane and three times on a stalled lane. Each head goes ahead of the notice and decodes, the raw block behind it never reaches the lane, and a cut event holds exactly the blocks up to the head. All 24 trials hit on seed 18 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 --first-seed 1 agg_stage_raw_head`). Each of these resets falls while the raw request is still set, so the notice is never followed by a handover marker, and a second raw block is always behind the head, so a head alone in the stage is not aimed at. `quad_stage_reset_raw` resets each instance 1 to 12 cycles after the first block on its lane with free-running lanes only; 8 of its 48 trials hit the departure cycle. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | The bonded receiver model orders frames by the cycle in which they were first offered | `tb_bond_rx` hands on frames in the order in which their last blocks were first offered, which a real receiver cannot see. A frame held on a stalled lane is therefore placed ahead of later frames sent on other lanes in the meantime, so the order check of a `tgr_quad` test cannot catch a frame that a stalled lane sends late. `quad_enter_stalled_lane` checks that case with the lane valid ports and STATUS instead. The lane check for lanes that are off (`tb_quad_lane.sv`) lets a lane keep offering a block that it held from before it went off. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
