@@ -834,9 +834,9 @@ Lane commands (tgr_agg_mode to tgr_agg_bond)
    ``CMD_PRBS_ON`` it takes further blocks from the merge only while a frame
    is open, issues the rounds of its staging buffer, and then issues the
    command's rounds. ``CMD_BOND`` waits until no instance block waits on the
-   independent path and no lane has a block or a handover marker left to
-   offer. ``o_cmd_done`` pulses in the cycle the last round of the command is
-   offered:
+   independent path and none of the four lanes has a block or a handover
+   marker left to offer. ``o_cmd_done`` pulses in the cycle the last round of
+   the command is offered:
    the marker round for ``CMD_BOND`` and ``CMD_RESIZE``, the last marker round
    for ``CMD_UNBOND``, the first PRBS round for ``CMD_PRBS_ON``, and the first
    round after PRBS that is neither PRBS nor a marker round for
@@ -1102,6 +1102,13 @@ Round timing
    cycle and offers it in the cycle after that, which is the earliest cycle
    the block timing allows.
 
+   Every lane that is on must be free in that cycle as well. This differs
+   from the lanes concerned only in the marker round of ``CMD_BOND``, while
+   all four lanes are on, and in the marker round of the new ``N`` of a
+   ``CMD_RESIZE`` to fewer lanes. A lane that goes off therefore sends the
+   block it holds (the last block of its instance, its reset idle or its last
+   marker) before the round is chosen, and a lane that is off offers nothing.
+
 ================================  =============================================
 Cycle                             Step
 ================================  =============================================
@@ -1121,9 +1128,11 @@ Round choice
 Round                   Chosen when                              Lanes               Ends
 ======================  =======================================  ==================  ==================
 marker round of new N   ``CMD_BOND`` in independent mode, with   0 to new N - 1      ``CMD_BOND``
-                        no ``i_ind_valid`` high
+                        no ``i_ind_valid`` high and all four
+                        lanes free
 marker round of new N   ``CMD_RESIZE`` after its last marker     0 to new N - 1      ``CMD_RESIZE``
-                        round
+                        round, with every lane of that round
+                        free
 last marker round       ``CMD_RESIZE`` at the frame boundary     markers on 0 to
                                                                  N - 1, idles on
                                                                  lanes coming on

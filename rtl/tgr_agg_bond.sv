@@ -105,6 +105,8 @@ module tgr_agg_bond
   logic        [     NUM_LANES-1:0] target_mask;
   logic        [     NUM_LANES-1:0] round_mask;
   logic        [     NUM_LANES-1:0] lane_free;
+  logic                             round_free;
+  logic                             on_free;
   logic                             go;
   logic                             round_marker;
   logic                             round_done;
@@ -170,9 +172,12 @@ module tgr_agg_bond
 
   // Offer the round once every lane concerned is free
   // Independent blocks still waiting hold CMD_BOND back, so that no
-  // instance block or handover marker is left behind on a lane.
-  assign go = (((lane_free | ~round_mask) == ALL_LANES)
-               && (bonded_r || (cmd_bond && (i_ind_valid == '0))));
+  // instance block or handover marker is left behind on a lane. Every lane
+  // that is on must be free as well, because a lane that goes off in CMD_BOND
+  // or CMD_RESIZE would otherwise still offer the block it holds.
+  assign round_free = ((lane_free | ~round_mask) == ALL_LANES);
+  assign on_free = ((lane_free | ~lane_on_r) == ALL_LANES);
+  assign go = round_free && on_free && (bonded_r || (cmd_bond && (i_ind_valid == '0)));
 
   always_comb begin
     prep_frame   = '0;
@@ -383,19 +388,24 @@ module tgr_agg_bond
   logic [NUM_LANES-1:0] rose;
   logic                 cmd_live_r;
   logic                 cmd_first;
+  logic                 bond_chosen;
+  logic                 bond_chosen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_valid_r <= '0;
-      cmd_live_r   <= 1'b0;
+      lane_valid_r  <= '0;
+      cmd_live_r    <= 1'b0;
+      bond_chosen_r <= 1'b0;
     end else begin
-      lane_valid_r <= o_lane_valid;
-      cmd_live_r   <= cmd_live;
+      lane_valid_r  <= o_lane_valid;
+      cmd_live_r    <= cmd_live;
+      bond_chosen_r <= bond_chosen;
     end
   end
 
   assign rose = o_lane_valid & ~lane_valid_r;
   assign cmd_first = cmd_live && !cmd_live_r;
+  assign bond_chosen = go && !bonded_r;
 
   a_stream_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -418,9 +428,15 @@ module tgr_agg_bond
   else $error("tgr_agg_bond: round not offered on every active lane at once");
 
   a_off_lanes_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lane_valid & ~o_state.lane_on) == '0)
+  else $error("tgr_agg_bond: lane that is off offered a block");
+
+  // A block in the output or prepared register of a lane is offered in the
+  // cycle the round of CMD_BOND is chosen or in the next.
+  a_bond_lanes_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_state.mode.bonded |-> (rose & ~o_state.lane_on) == '0)
-  else $error("tgr_agg_bond: lane that is off offered a block in bonded mode");
+                   bond_chosen || bond_chosen_r |-> o_lane_valid == '0)
+  else $error("tgr_agg_bond: bonded mode entered while a lane held a block");
 
   a_stage_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_count_r <= STAGE_W'(STAGE_DEPTH))
