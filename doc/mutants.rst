@@ -165,6 +165,36 @@ gives one row to each kind, and the control kind has no candidate, so the
 draw adds one row, ``m63`` (add_sub on the sum of the repairs at line 282).
 The table holds 55 rows.
 
+The round control of ``tgr_agg_bond`` was then made to wait for every lane
+that is on, not only for the lanes of the round (``on_free``), so that a lane
+that goes off in ``CMD_BOND`` or ``CMD_RESIZE`` holds no block. The edit
+added two declarations above the line of ``m32``, which moved from 156 to
+158. ``m64`` was drawn from the lines of ``agg`` changed since ``f418707``,
+the last commit before the edit::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 2 --since f418707 \
+        --units agg
+
+The three changed lines are all control candidates, so a count of two gives
+one row. ``m64`` drops ``on_free`` from ``go``, which restores the condition
+before the edit. Three more rows were written by hand for the new
+condition, and they are the only rows of the table that ``draw.py`` did not
+produce:
+
+=====  ========================  =====  ========  ===============================
+Row    File                      Line   Kind      Operator
+=====  ========================  =====  ========  ===============================
+m65    ``tgr_agg_bond.sv``       179    control   invert (``on_free``)
+m66    ``tgr_agg_bond.sv``       179    control   drop_lane (lane 1 of ``on_free``)
+m67    ``tgr_agg_bond.sv``       179    control   drop_lane (lane 3 of ``on_free``)
+=====  ========================  =====  ========  ===============================
+
+``drop_lane`` is not an operator of ``draw.py``. It ORs the bit of one lane
+into the condition, so that this lane no longer holds the round back. Lane 0
+is in every round, so dropping its term would give an equivalent mutant.
+Lane 1 goes off only at ``N`` = 1, and lane 3 at ``N`` = 1 and 2. The table
+holds 59 rows.
+
 Reading the table
 -----------------
 
@@ -199,7 +229,9 @@ and a new row of ``tgr_quad.sv`` would get ``quad_independent``, the first
 test of ``tgr_quad``. You can edit the column. The two ``quad`` rows
 name ``quad_regs``, which drives the APB decode that they change, and the row
 of ``tgr_agg_in.sv`` names ``agg_stage_ready``, which holds blocks in the stage
-of a stalled lane.
+of a stalled lane. ``m64`` and ``m67`` name ``agg_core_reset`` and ``m66``
+names ``quad_mode_changes``, the tests in which a lane still holds a block
+when the lanes change (see Results).
 
 A mutant that survives must get a new test, or it must be shown equivalent
 with ``eqy`` or ``mcy`` and marked ``equivalent:`` with the name of the proof.
@@ -412,3 +444,28 @@ in the row count of trigger admission. When the two are equal, both
 branches give zero rows. ``dv/mutants/equivalent/m19.eqy`` proves the
 changed block equal to the original with eqy. ``make mutants`` reruns both
 proofs before the rows.
+
+The rows ``m64`` to ``m67`` and the moved ``m32`` were run with the other
+rows of ``agg`` on the RTL of the bond fix, with ``bash dv/mutants/run.sh
+--units agg --jobs 1`` and ``TGR_BUILD_JOBS=2``. All ten rows were killed.
+The other units and the whole table were not run again, so the unit table
+above still shows release 2.0.
+
+=====  =================  ===================================================
+Row    Test               First failure
+=====  =================  ===================================================
+m64    agg_core_reset     assertion ``a_bond_lanes_empty`` of
+                          ``tgr_agg_bond`` in the recovery toward ``N`` = 1
+m65    agg_bond           ``CMD_RESIZE`` not done
+m66    quad_mode_changes  assertion ``a_off_lanes_silent`` of
+                          ``tgr_agg_bond`` in a Resize from ``N`` = 4 to 1
+m67    agg_core_reset     assertion ``a_bond_lanes_empty`` of
+                          ``tgr_agg_bond``
+=====  =================  ===================================================
+
+``m64``, ``m66`` and ``m67`` are stopped only by the assertions of
+``tgr_agg_bond``. Copies of them with the assertion section of
+``tgr_agg_bond.sv`` removed pass their tests. None of the benches checks
+that a lane that is off offers nothing or that a lane going off has sent its
+block (see the known issues in ``README.md``). ``agg_bond`` passes with all
+three.

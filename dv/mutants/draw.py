@@ -13,7 +13,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 HEADER = [
     "# Mutant table: deliberate test bugs, each planted in a copy of the RTL by dv/mutants/run.sh.",
-    "# The product RTL is never changed. Rows were produced by dv/mutants/draw.py.",
+    "# The product RTL is never changed. Rows were produced by dv/mutants/draw.py, except the rows",
+    "# that doc/mutants.rst names as written by hand.",
     "# A row leaves only if it does not build or its line is gone. Later draws only add rows.",
     "# status: blank, or 'waived: <reason>' or 'equivalent: <reason>' for a known survivor.",
 ]

@@ -104,7 +104,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
-| `make mutants` | 55 planted one-line faults, each against its test | yes |
+| `make mutants` | 59 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, the bucket's handling of uncorrectable link words, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
@@ -204,7 +204,7 @@ names an earlier release.
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.20 % to 0.40 % per group on free-list entries and at most 0.07 % on fresh entries, 0.12 % to 0.49 % on free-list entries and at most 0.10 % on fresh entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,704 of 2,732), 99.5 % branch arms (870 of 874), every one of the 41 cover points hit | `make coverage` |
-| Mutants | every one killed or proved equivalent | 53 of 55 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived | `make mutants` |
+| Mutants | every one killed or proved equivalent | On release 2.0, 53 of 55 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived. The four rows added since (`m64` to `m67`, on the round condition of `tgr_agg_bond`) were killed in a run of the 10 `agg` rows, three of them by assertions of `tgr_agg_bond` alone (see known issues) | `make mutants`, `bash dv/mutants/run.sh --units agg` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+442.1 ps after gate sizing), 189,155 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). On this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps). On the RTL of release 2.0 before the package change for the SCRUBBED count: `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps). On the RTL of release 1.0: `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 2.0, on seeds 1, 2 and 3 (4,211, 4,191 and 4,210 checks, build 1,156 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
@@ -361,5 +361,6 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | The Murphi model checks the prefetch request flop by construction | The group pipeline model sets its request register from the state each cycle leaves, with the rule of the present state, so its new invariant cannot fail. The clipped lengths and late selects of the RTL are checked by the assertion `a_pf_valid_ahead` in simulation only. |
 | A monitor slot can stretch when the lane leaves raw mode | The lane restarts its six-cycle slot counter when it leaves raw mode, so that the first idle is paced, and the monitor slot in progress can then last up to five cycles longer. |
 | Survivors of a register-file reset are only bounded in `tgr_quad` | The specification gives the service frames that survive `i_presetn` exactly at `tgr_top` in normal mode, and as a bound elsewhere: two on a raw lane, and in `tgr_quad` 3, 41 + N or 45 by the mode in force, because frames wait in `tgr_agg` out of sight of the ports. Every `tgr_quad` test checks the bound and the order of the survivors. `quad_svc_reset` reaches each bound with the lanes stalled and the queue full, except 3 in independent mode with monitor frames (1 seen, no readback frame held) and 45 in a resize toward N = 4 (43 seen); it prints whether a bound was reached and does not check it. `quad_svc_recovery` resets the register files in the recovery after a core reset of `tgr_agg` and requires the bound of 45 to be reached. It sees 37 frames at every N on seeds 129, 1, 2 and 3, because the lanes carry no frame of an instance before the marker round that ends the recovery, so it fails its four reach checks and is listed as known; its order and count checks pass. The bound of 45 is loose for the recovery, and the specification does not give the recovery its own figure. A standalone instance on a raw lane is held to the rule of `tgr_top` (`quad_svc_standalone`, standalone 0 only). The order of monitor frames among readback frames across the reset is not checked, because the specification does not say in which cycle a monitor frame is queued. No test resets the register files in the recovery toward independent mode, and no test reaches 45 frames during the recovery after a core reset of `tgr_agg`. |
+| No bench sees a lane that is off offering a block | Only the assertions `a_off_lanes_silent` and `a_bond_lanes_empty` of `tgr_agg_bond` check that a lane that is off offers nothing and that no lane holds a block when bonded mode starts. With the round condition that waited only for the lanes of the round, as before `on_free` was added to `tgr_agg_bond`, `quad_mode_changes` (seed 116) reaches a Resize from N = 4 to 1 in which lane 1 still offers its last marker when the marker round of N = 1 is offered, and `agg_core_reset` (seed 6) a recovery toward N = 1 in which a lane that goes off still holds a block. Both tests pass when the assertion section of `tgr_agg_bond.sv` is removed, so the mutants `m64`, `m66` and `m67` are killed by these assertions alone. |
 | A raw head leaving an input stage at an instance reset is aimed at only while the raw request is set | `agg_stage_raw_head` starts the core reset of an instance in the cycle in which the raw head of its input stage leaves toward its lane, in the recovery toward independent mode, three times for each head kind (header, data block, trailer, service block) on a free-running lane and three times on a stalled lane. Each head goes ahead of the notice and decodes, the raw block behind it never reaches the lane, and a cut event holds exactly the blocks up to the head. All 24 trials hit on seed 18 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 --first-seed 1 agg_stage_raw_head`). Each of these resets falls while the raw request is still set, so the notice is never followed by a handover marker, and a second raw block is always behind the head, so a head alone in the stage is not aimed at. `quad_stage_reset_raw` resets each instance 1 to 12 cycles after the first block on its lane with free-running lanes only; 8 of its 48 trials hit the departure cycle. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
