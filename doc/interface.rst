@@ -514,8 +514,11 @@ first.
 
 With ``LANE_CTRL.MONITOR`` set, the monitor frames keep their rate in time
 in raw mode. MON_PERIOD then counts slots of ``BLOCK_CYCLES`` cycles, one
-slot ending every six cycles while the level is high, whether a block is
-taken or not. In normal and PRBS mode a slot is a block taken, as below. The
+slot ending every six cycles while the level and ``i_lane_ready`` are high,
+whether a block is taken or not. A slot that falls due while
+``i_lane_ready`` is low ends in the next cycle with ``i_lane_ready`` high,
+the next slot is counted from there, and a missed slot is not made up, so
+no monitor frames are queued while the lane cannot send them. In normal and PRBS mode a slot is a block taken, as below. The
 count carries across mode changes.
 
 With ``i_lane_raw`` low throughout, the instance behaves exactly as without
