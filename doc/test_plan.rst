@@ -2003,6 +2003,13 @@ quad_svc_recovery_indep        nine register-file resets in the recovery after a
                                instance then sends a readback frame and an event. The
                                test prints each count against the figure and does
                                not require the figure to be reached
+quad_enter_stalled_lane        Enter with a stalled lane at N = 1, 2 and 4, the lane
+                               among the bonded lanes and among those that go off,
+                               with and without a register-file reset. STATUS must
+                               not show bonded mode while a lane outside the group
+                               offers a block, a lane that is off offers nothing, the
+                               held frame is taken before the marker round of count
+                               0, and at most 38 frames survive the reset
 quad_svc_standalone            four register-file resets with standalone instance 0
                                in raw mode and its frames decoded: two with its lane
                                held and six frames written, one with its lane held
