@@ -1218,7 +1218,7 @@ Unit         Router      Setup WC    Hold BC     Hold buffers  Reference latency
 ===========  ==========  ==========  ==========  ============  ====================  ==========  ==========
 tgr_ingress  0           +260.0 ps   +16.0 ps    591           205.2 ps              26.8 ps     passed
 tgr_alloc    0           +58.2 ps    +1.5 ps     2,276         550.7 ps              117.5 ps    passed
-tgr_bucket   @@BUCKET@@  @@BUCKET@@  @@BUCKET@@  @@BUCKET@@    @@BUCKET@@            @@BUCKET@@  @@BUCKET@@
+tgr_bucket   0           +112.6 ps   +11.0 ps    1,125         422.9 ps              97.6 ps     passed
 tgr_expire   0           +632.9 ps   +17.8 ps    195           232.8 ps              28.1 ps     passed
 tgr_trig     0           +394.4 ps   +14.3 ps    62            214.5 ps              21.5 ps     passed
 tgr_walk     0           +501.0 ps   +13.6 ps    491           227.6 ps              27.8 ps     passed
@@ -1692,7 +1692,7 @@ Unit           Cells   Macros  Core area   Router violations  Setup WC   Hold WC
 tgr_agg_in     966     0       264 um2     0                  +893.8 ps  +43.8 ps  +1,200.4 ps  +21.1 ps  70            108.8 ps              8.9 ps    passed
 tgr_agg_src    13,204  0       4,315 um2   0                  +400.3 ps  +42.8 ps  +660.2 ps    +12.7 ps  223           163.3 ps              16.2 ps   passed
 tgr_agg_merge  1,063   0       187 um2     0                  +337.3 ps  +38.3 ps  +612.9 ps    +20.1 ps  76            90.5 ps               6.2 ps    passed
-tgr_agg_bond   8,273   0       2,640 um2   0                  +503.9 ps  +41.1 ps  +751.6 ps    +19.4 ps  477           138.0 ps              16.1 ps   passed
+tgr_agg_bond   8,321   0       2,696 um2   0                  +341.3 ps  +42.1 ps  +755.7 ps    +15.0 ps  356           137.5 ps              18.7 ps   passed
 tgr_agg_mode   407     0       90 um2      0                  +986.3 ps  +40.4 ps  +1,242.3 ps  +19.8 ps  38            80.1 ps               8.0 ps    passed
 tgr_agg_csr    3,408   0       1,074 um2   0                  +471.9 ps  +40.6 ps  +666.3 ps    +18.3 ps  36            144.6 ps              13.9 ps   passed
 =============  ======  ======  ==========  =================  =========  ========  ===========  ========  ============  ====================  ========  ======
