@@ -267,9 +267,9 @@ boundary``. ``tgr_top`` itself has not been laid out.
      - ``alloc_stream`` (one allocation a cycle per group for 2,500
        cycles); ``alloc``; ``bucket_random``; ``walk``; the list-path
        tests and proofs; ``group_pipeline`` model; ``walk_rate``;
-       ``make -C syn boundary`` (the tightest of the four chains has a
-       margin of +387.8 ps on release 1.1 and @@BOUNDARY@@ on release
-       2.0)
+       ``make -C syn boundary`` (the chain from ``bucket.o_lnk_double``
+       through ``tgr_alloc`` to ``csr.i_inc`` has a margin of +387.8 ps on
+       release 1.1 and +201.7 ps on release 2.0)
    * - I3
      - With the two reads in flight of I2, ``o_pf_valid`` of
        ``tgr_alloc`` compares the list length with a bound that depends on
@@ -286,7 +286,7 @@ boundary``. ``tgr_top`` itself has not been laid out.
      - ``alloc_stream``; ``listpath_appends``; ``listpath_rw_per_cycle``;
        ``group_pipeline`` model; ``make formal-deep`` (cover
        ``f_pf_taken``); ``make -C syn boundary`` (a margin of +604.7 ps on
-       release 1.1 and @@BOUNDARY@@ on release 2.0)
+       release 1.1 and +545.6 ps on release 2.0)
 
 Bonded shared lanes
 -------------------

@@ -459,39 +459,39 @@ each connection in ``make -C syn boundary`` on release 2.0.
 =======================  =======================  =====================================  ================  ========
 Driver                   Load                     Logic                                  Chain             Closed
 =======================  =======================  =====================================  ================  ========
-bucket.o_lnk_double      alloc.i_lnk_double       response flop / cut decision, list,    alloc to bucket,  @@BOUNDARY@@
+bucket.o_lnk_double      alloc.i_lnk_double       response flop / cut decision, list,    alloc to bucket,  checked
                                                   pool and free count update             expire, csr
-bucket.o_lnk_double      walk.i_lnk_double        response flop / chain live flags,      no                @@BOUNDARY@@
+bucket.o_lnk_double      walk.i_lnk_double        response flop / chain live flags,      no                checked
                                                   truncation queue push
-bucket.o_lnk_next        alloc.i_lnk_next         as above / list head                   no                @@BOUNDARY@@
-bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                @@BOUNDARY@@
-bucket.o_lnk_single      walk.i_lnk_single        as above / corrected flag of the slot  no                @@BOUNDARY@@
-bucket.o_pf_grant        alloc.i_pf_grant         read port arbitration / read wait      from alloc, walk  @@BOUNDARY@@
+bucket.o_lnk_next        alloc.i_lnk_next         as above / list head                   no                checked
+bucket.o_lnk_next        walk.i_lnk_next          as above / chain pointer write         no                checked
+bucket.o_lnk_single      walk.i_lnk_single        as above / corrected flag of the slot  no                checked
+bucket.o_pf_grant        alloc.i_pf_grant         read port arbitration / read wait      from alloc, walk  checked
                                                   flag
-bucket.o_wk_grant        walk.i_wk_grant          read port arbitration / issue step     from alloc, walk  @@BOUNDARY@@
-bucket.o_sw_ready        alloc.i_sw_ready         inverted flop / splice ready           alloc to expire   @@BOUNDARY@@
-alloc.o_pf_valid         bucket.i_pf_valid        pool room and list length compares /   bucket to alloc,  @@BOUNDARY@@
+bucket.o_wk_grant        walk.i_wk_grant          read port arbitration / issue step     from alloc, walk  checked
+bucket.o_sw_ready        alloc.i_sw_ready         inverted flop / splice ready           alloc to expire   checked
+alloc.o_pf_valid         bucket.i_pf_valid        pool room and list length compares /   bucket to alloc,  checked
                                                   arbitration, read enable               walk
-alloc.o_sw_valid         bucket.i_sw_valid        splice request and cut decision /      from bucket,      @@BOUNDARY@@
+alloc.o_sw_valid         bucket.i_sw_valid        splice request and cut decision /      from bucket,      checked
                                                   link write enable                      expire
-alloc.o_spl_ready        expire.i_spl_ready       drained or splice write ready /        from bucket       @@BOUNDARY@@
+alloc.o_spl_ready        expire.i_spl_ready       drained or splice write ready /        from bucket       checked
                                                   splice queue pop
-alloc.o_stream_ready     ingress.i_stream_ready   entry availability, item kind /        from expire,      @@BOUNDARY@@
+alloc.o_stream_ready     ingress.i_stream_ready   entry availability, item kind /        from expire,      checked
                                                   stream queue pop                       ingress
-alloc.o_rd_grant         walk.i_rd_grant          bank conflict of the read against the  from walk,        @@BOUNDARY@@
+alloc.o_rd_grant         walk.i_rd_grant          bank conflict of the read against the  from walk,        checked
                                                   fresh pointer and pool / issue step    ingress
-alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      @@BOUNDARY@@
+alloc.o_drop             csr.i_inc                record without an entry / popcount     from expire,      checked
                                                   and adders in ``tgr_top``, register    ingress
-alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       @@BOUNDARY@@
+alloc.o_leak             csr.i_inc                cut and list count / adder tree in     from bucket       checked
                                                   ``tgr_top``, register
-alloc.o_flist_error      csr.i_flist_error        cut decision / sticky status flag      from bucket       @@BOUNDARY@@
-walk.o_rd_valid          alloc.i_rd_valid         issue queue not empty / bank grant,    alloc to walk     @@BOUNDARY@@
+alloc.o_flist_error      csr.i_flist_error        cut decision / sticky status flag      from bucket       checked
+walk.o_rd_valid          alloc.i_rd_valid         issue queue not empty / bank grant,    alloc to walk     checked
                                                   macro enable
-walk.o_rd_entry          alloc.i_rd_entry         issue queue head mux / bank compare,   alloc to walk     @@BOUNDARY@@
+walk.o_rd_entry          alloc.i_rd_entry         issue queue head mux / bank compare,   alloc to walk     checked
                                                   macro address
-walk.o_wk_valid          bucket.i_wk_valid        issue queue head / arbitration, read   bucket to alloc,  @@BOUNDARY@@
+walk.o_wk_valid          bucket.i_wk_valid        issue queue head / arbitration, read   bucket to alloc,  checked
                                                   address mux                            walk
-walk.o_wk_entry          bucket.i_wk_entry        issue queue head mux / read address    no                @@BOUNDARY@@
+walk.o_wk_entry          bucket.i_wk_entry        issue queue head mux / read address    no                checked
                                                   mux, forward compare
 walk.o_hr_valid          expire.i_hr_valid        slot offset compare / held RAM read    expire to walk    checked
                                                   enable
@@ -507,9 +507,9 @@ expire.o_close_ready     ingress.i_close_take     as above / marker push into ev
 expire.o_close_ready     expire.i_close_take      as above / close queue push            no                checked
 expire.o_hr_grant        walk.i_hr_grant          request and message state / read       from walk         checked
                                                   slot and offset
-expire.o_spl_valid       alloc.i_spl_valid        splice queue not empty / splice        alloc to bucket,  @@BOUNDARY@@
+expire.o_spl_valid       alloc.i_spl_valid        splice queue not empty / splice        alloc to bucket,  checked
                                                   accept, stream ready, drop             ingress, csr
-expire.o_spl_list        alloc.i_spl_list         splice queue head mux / head, tail     alloc to bucket   @@BOUNDARY@@
+expire.o_spl_list        alloc.i_spl_list         splice queue head mux / head, tail     alloc to bucket   checked
                                                   and count update
 expire.o_wmsg_ready      walk.i_wmsg_ready        message state / message queue pop      no                checked
 ingress.o_close_ready    trig.i_close_ready       flop (close ready register) / close    no                checked
@@ -517,9 +517,9 @@ ingress.o_close_ready    trig.i_close_ready       flop (close ready register) / 
 ingress.o_close_ready    ingress.i_close_take     as above / marker push, close ready    no                checked
                                                   select
 ingress.o_close_ready    expire.i_close_take      as above / close queue push            no                checked
-ingress.o_stream_valid   alloc.i_stream_valid     stream queue not empty / entry         alloc to walk,    @@BOUNDARY@@
+ingress.o_stream_valid   alloc.i_stream_valid     stream queue not empty / entry         alloc to walk,    checked
                                                   choice, bank write enable and address  csr
-ingress.o_stream_item    alloc.i_stream_item      stream queue head mux / as above       alloc to walk,    @@BOUNDARY@@
+ingress.o_stream_item    alloc.i_stream_item      stream queue head mux / as above       alloc to walk,    checked
                                                                                          ingress, csr
 trig.o_close_valid       ingress.i_close_take     crossing age compare / marker push,    no                checked
                                                   close ready select
@@ -831,8 +831,10 @@ three raw level chains into ``tgr_csr.i_raw_active`` fitted by +599.6 ps or
 more.
 
 On release 2.0, with every unit of ``tgr_top`` laid out on this tree,
-``make -C syn boundary`` gives @@BOUNDARY@@ on the 92 chains of
-``tgr_top``.
+``make -C syn boundary`` checks the 92 chains of ``tgr_top`` and all fit.
+The tightest, from ``ingress.o_stream_item`` through ``tgr_alloc`` to
+``walk.i_rd_grant`` in group 2, has +87.8 ps, and the direct chain from
+``ingress.o_stream_item`` to ``tgr_alloc`` +125.1 ps.
 
 Chains of ``tgr_quad``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1035,8 +1037,12 @@ NUM_CORES=2`` and the same for ``tgr_agg_src``), ``make -C syn boundary``
 checked 147 chains. All 55 chains of ``tgr_quad`` fitted, and with the
 routed report of ``tgr_ingress`` of the reordered arbiter so did the 92
 chains of ``tgr_top``. On release 2.0 the same check of the 147 chains
-gives @@BOUNDARY@@. The tightest chains of ``tgr_quad`` on the reports of
-release 1.1 were:
+passes, with all 147 fitting. The repaired Enter condition of
+``tgr_agg_bond`` lengthens its path from ``i_ind_valid``, so the tightest
+chain of ``tgr_quad`` on release 2.0 is the one from ``agg_in.o_raw``
+through ``agg_src`` to ``agg_bond.i_ind_valid``, with +139.2 ps, and the
+next, from ``agg_in.o_valid`` by the same way, has +179.8 ps. The tightest
+chains of ``tgr_quad`` on the reports of release 1.1 were:
 
 =====================================================================  ===========  ========================
 Chain                                                                  Margin       Measured by
