@@ -123,11 +123,7 @@ specification, tests, proofs and mutants: the instance `tgr_top` with the
 per-hit fine time and the time gate (see Fine time and time gate below), and
 the chip-level readout core `tgr_quad` with its companion block `tgr_agg`,
 which sends the frames of four instances over one, two or four bonded lanes.
-Release 2.0 is not yet named, because the port reports of two units of
-`tgr_top` (`tgr_alloc` and `tgr_bucket`) were made from an
-earlier `rtl/tgr_pkg.sv`, so `make -C syn boundary` does not
-yet pass (see Known issues). Against release 1.1, release 2.0 brings these
-changes:
+This is release 2.0. Against release 1.1 it brings these changes:
 
 - The fine time of every record, stored with its hit and sent in the hit
   code on request, and the time gate with its counter GATED_HITS. The
@@ -135,6 +131,16 @@ changes:
 - Gated hits are dropped in the walk engines before the hits of the four
   groups are merged, and each gives back its credit there, so a gated event
   is not held up by its gated hits.
+- Bonded mode starts, and a Resize toward fewer lanes ends, only when no
+  lane that is on holds a block. In release 1.1 `tgr_agg_bond` waited only
+  for the lanes of the new round, so a stalled lane that went off could
+  still offer its block while STATUS showed the new mode, and a register-file
+  reset then let more frames survive than the specification allows
+  (`quad_enter_stalled_lane`).
+- The specification gives the exact survivor figure of a register-file
+  reset in `tgr_quad` for every mode and step, the counting rule of
+  UNCORRECTABLE, the part of an event in flight in GATED_HITS, and the
+  monitor slot of a raw lane with its ready, and the testbenches check them.
 - SCRUBBED counts every repaired copy. In release 1.1 the active LATENCY and
   WINDOW of `tgr_trig` shared one repair pulse, so two of them repaired in
   the same cycle were counted once.
@@ -175,16 +181,13 @@ Every feature of release 2.0 is in the RTL and exercised at the top level,
 and [doc/test_plan.rst](doc/test_plan.rst) maps each requirement to its
 tests and says where a check is made only in a unit test. The known issues
 below hold no data corruption and no hang. The ten units of `tgr_top` and
-the six units of `tgr_agg` close with `make pnr`. `tgr_ingress`, `tgr_trig`,
-`tgr_walk`, `tgr_csr`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane`
-were laid out on this tree, `tgr_alloc` on the RTL of release 2.0 before
-the package change for the SCRUBBED count, `tgr_bucket` on the RTL of
-release 1.0, and the units of `tgr_agg` on that of release 1.1, which
-release 2.0 leaves unchanged. `make -C syn boundary` checks the 147 chains
-between the units from the committed port reports (92 in `tgr_top`, 55 in
-`tgr_quad`). On this tree it reads 14 of the 16 reports and checks 103
-chains, and all 103 fit, the tightest by +286.5 ps. The other 44 chains touch
-one of the two older reports and fail on it. Every unit port is timed from the clock at a reference flop of the unit,
+the six units of `tgr_agg` close with `make pnr`. The ten units of `tgr_top`
+and `tgr_agg_bond` were laid out on this tree, and the other five units of
+`tgr_agg` on the RTL of release 1.1, which release 2.0 leaves unchanged.
+`make -C syn boundary` checks the 147 chains between the units from the
+committed port reports (92 in `tgr_top`, 55 in `tgr_quad`). On this tree
+all 147 fit, the tightest (from the stream items of `tgr_ingress` through
+`tgr_alloc` to the read grant of `tgr_walk`) by +87.8 ps. Every unit port is timed from the clock at a reference flop of the unit,
 and the top-level clock tree must balance these flops within 50 ps (see
 Constraints in [doc/implementation.rst](doc/implementation.rst)). The
 figures below were measured on the RTL of release 2.0, except where a row
@@ -206,9 +209,9 @@ names an earlier release.
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,704 of 2,732), 99.5 % branch arms (870 of 874), every one of the 41 cover points hit | `make coverage` |
 | Mutants | every one killed or proved equivalent | On release 2.0, 53 of 55 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived. The four rows added since (`m64` to `m67`, on the round condition of `tgr_agg_bond`) were killed in a run of the 10 `agg` rows, three of them by assertions of `tgr_agg_bond` alone (see known issues) | `make mutants`, `bash dv/mutants/run.sh --units agg` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+442.1 ps after gate sizing), 189,155 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). On this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps). On the RTL of release 2.0 before the package change for the SCRUBBED count: `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps). On the RTL of release 1.0: `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). All ten units of `tgr_top` on this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 2.0, on seeds 1, 2 and 3 (4,211, 4,191 and 4,210 checks, build 1,156 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
-| Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | 103 of the 147 chains checked on this tree, and all 103 fit, the tightest (a core reset of an instance through the valid of `tgr_lane` into the input stage of `tgr_agg`) by +286.5 ps. The other 44 touch a report of `tgr_alloc` or `tgr_bucket` made from an earlier package and fail on it (see Known issues). On release 1.1 all 147 fit | `make -C syn boundary` |
+| Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | All 147 chains checked on this tree, and all fit. The tightest of `tgr_top` (the stream items of `tgr_ingress` through `tgr_alloc` to the read grant of `tgr_walk`) by +87.8 ps, the tightest of `tgr_quad` (the raw level of an input stage through `tgr_agg_src` to the independent valid of `tgr_agg_bond`) by +139.2 ps | `make -C syn boundary` |
 | Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, and on the RTL of this tree with the testbench before the draws of release 1.1 were restored, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
@@ -267,9 +270,12 @@ formal`. `tgr_agg` synthesizes to 65,620 cells, past the 40,000 at which the
 flow runs a block whole, so `make pnr` lays it out unit by unit: one
 `tgr_agg_in` and one `tgr_agg_src`, each of which stands for all four, then
 `tgr_agg_merge`, `tgr_agg_bond`, `tgr_agg_mode` and `tgr_agg_csr`. All six
-close. The 55 chains between them and between `tgr_top` and `tgr_agg` are in
-`make -C syn boundary`, and all fit, the tightest (a core reset of an
-instance through the valid of `tgr_lane` into the input stage) by +286.5 ps.
+close, `tgr_agg_bond` laid out again on this tree with the repaired Enter
+condition (+341.3 ps setup at WC against +503.9 ps before). The 55 chains
+between them and between `tgr_top` and `tgr_agg` are in
+`make -C syn boundary`, and all fit, the tightest (the raw level of an
+input stage through `tgr_agg_src` to the independent valid of
+`tgr_agg_bond`) by +139.2 ps.
 `tgr_quad` is synthesized as a whole.
 
 The whole netlist of `tgr_quad` leaves reset from X with every control
@@ -343,7 +349,6 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 
 | Issue | Reason |
 |---|---|
-| Port reports of two units are stale, so the boundary check fails | The fingerprint of every unit of `tgr_top` covers `rtl/tgr_pkg.sv`, which changed for the fine time and again for the SCRUBBED count. The committed reports of `tgr_alloc` (laid out before the SCRUBBED count) and of `tgr_bucket` (laid out on release 1.0) were made from an earlier package, so `make -C syn boundary` refuses them and fails the 44 of its 147 chains that touch them. The new layouts of `tgr_ingress`, `tgr_walk`, `tgr_evb`, `tgr_enc`, `tgr_expire` and `tgr_lane` on this tree gave port reports equal to their earlier ones except for the fingerprint line. Their own RTL files are those of their layouts, but only a new layout shows whether the package changes alter their netlists. These units must be laid out again on this tree, and then the boundary check run, before release 2.0 is named. |
 | Some fine-time checks are partial | `fine_truncated_readable` takes the records that a cut list still leads to from the ungated event of the same crossing, because the specification does not say how the records of a crossing are spread over the groups. Each of those hits is still compared with the offered records. LEAKED is checked exactly. UNCORRECTABLE is held between 4 and 8, the range the specification gives for four broken words under two served events that cover their crossing, because whether the second walk had started a list before the first walk cut it does not show at the ports. It read 8 on seed 221 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 fine_truncated_readable`). After a core reset only the header flags show the reloaded fine-time settings, because every trigger is skipped until the next BCR, which loads them again. |
 | GATED_HITS is checked as a range where the specification gives one | The testbench applies the table of gated hits of events in flight. An event received after the last COUNTER_CLEAR or register-file reset whose strobe fell in that cycle or later is counted exactly, and an event received by that cycle counts none. An event struck before that cycle, one still in flight and one cut by a core reset may count none to all of its gated hits, as the specification states. The reference model does not know the readable part of a truncated list, nor which records were dropped while a double-bit error is live, so those events are also checked between none and all of the gated hits of their window. `fine_truncated` and `fine_truncated_readable` check hits sent plus hits gated against the readable part exactly. A readback frame of GATED_HITS is held to the upper end only, and the `tgr_quad` bench keeps its own GATED_HITS formula. |
 | UNCORRECTABLE has no upper bound where a broken word is not placed | The specification bounds the reads of a broken link word by the served events that cover its crossing, but the `mixed` test flips words without knowing which list holds them, and the free-list reads have no bound of their own. There, UNCORRECTABLE is only held at or above the largest number of truncated events whose windows share no crossing. The directed tests that break one word per list of a known crossing (`link_error_data`, `counter_saturate`, `fine_truncated`, `fine_truncated_readable`) check the full range. |
