@@ -1132,13 +1132,13 @@ the files of ``rtl/tgr_quad_asap7.f`` and the macro models, with
 ===================================  =======================  ===========================
 Figure                               Value                    Measured by
 ===================================  =======================  ===========================
-Cells                                822,976                  ``make synth
+Cells                                823,858                  ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Macros                               512                      ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Worst setup slack                    +136.9 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Worst setup slack after sizing       +376.2 ps                ``make synth
+Worst setup slack after sizing       +423.2 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Check of the voted registers         passed                   ``make synth
                                                               SYNTH_TOP=tgr_quad``
