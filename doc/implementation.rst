@@ -1511,7 +1511,7 @@ Build of ``tb_quad`` on ``tgr_agg``         247 to 286 s, 1.6 GB            ``ma
 ==========================================  ==============================  ==============================
 
 On release 2.0, with the default jobs, beside two layout runs, ``make -C syn
-gl-quad`` passed on the netlist of 822,976 cells (200 cycles known, 116 s to
+gl-quad`` passed on the netlist of 823,858 cells (200 cycles known, 116 s to
 compile, 88 s to run, 8.2 GB). ``make -C syn unit-synth UNITS=tgr_agg`` gave
 65,620 cells again. ``make -C syn gl-quad-test SEED="116 1 2 3"`` built in
 290 s and passed ``quad_mode_changes`` on all four seeds (233,454, 256,287,

@@ -212,7 +212,7 @@ names an earlier release.
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). All ten units of `tgr_top` on this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 2.0, on seeds 1, 2 and 3 (4,211, 4,191 and 4,210 checks, build 1,156 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | All 147 chains checked on this tree, and all fit. The tightest of `tgr_top` (the stream items of `tgr_ingress` through `tgr_alloc` to the read grant of `tgr_walk`) by +87.8 ps, the tightest of `tgr_quad` (the raw level of an input stage through `tgr_agg_src` to the independent valid of `tgr_agg_bond`) by +139.2 ps | `make -C syn boundary` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, and on the RTL of this tree with the testbench before the draws of release 1.1 were restored, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
 including the induction invariants at 12. `make formal-deep` reaches the
@@ -266,7 +266,7 @@ This part is in release 1.1. The RTL of every unit, the specification, the
 unit benches of `tgr_agg` and the top-level tests of `tgr_quad` are in
 `make test`, `make lint` and `make elab`, its mutant rows are in `make
 mutants`, and the frame-order proofs of the merge and the bond are in `make
-formal`. `tgr_agg` synthesizes to 65,620 cells, past the 40,000 at which the
+formal`. `tgr_agg` synthesizes to 65,493 cells, past the 40,000 at which the
 flow runs a block whole, so `make pnr` lays it out unit by unit: one
 `tgr_agg_in` and one `tgr_agg_src`, each of which stands for all four, then
 `tgr_agg_merge`, `tgr_agg_bond`, `tgr_agg_mode` and `tgr_agg_csr`. All six
@@ -302,12 +302,12 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 63 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
 | Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
-| Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass on this tree | `make regress-quad SEEDS=100` |
+| Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | 99 of seeds 1 to 100 pass on this tree, seed 31 fails (see known issues). On the tree before the Enter repair seed 31 passes | `make regress-quad SEEDS=100` |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
 | Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+423.2 ps after gate sizing), 823,858 cells, 512 macros, TMR check passed, 1,405 s | `make synth SYNTH_TOP=tgr_quad` |
-| Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,620 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
-| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 2.0, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` with the four instances as RTL, on seeds 116, 1, 2 and 3 (233,454, 256,287, 240,714 and 252,035 checks, build 290 s), and `quad_bonded_n4` on seed 104 (304,648 checks, build 185 s) | `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
-| Whole netlist of `tgr_quad` started from X | every control output known after reset | On release 2.0, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 822,976 cells (compile 116 s, run 88 s, 8.2 GB maximum resident size under GNU `time -v`) | `make -C syn gl-quad` |
+| Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,493 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
+| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 2.0 with the repaired Enter, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` (65,493 cells) with the four instances as RTL, on seeds 116, 1, 2 and 3 (249,193, 252,421, 232,468 and 255,917 checks, 242 s with the build), and `quad_bonded_n4` on seed 104 (304,649 checks, 211 s with the build) | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
+| Whole netlist of `tgr_quad` started from X | every control output known after reset | On release 2.0 with the repaired Enter, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 823,858 cells (compile 101 s, 174 s in all, 8.2 GB maximum resident size under GNU `time -v`) | `make -C syn gl-quad` |
 
 ## Fine time and time gate
 
@@ -370,4 +370,5 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | Few checks see a lane that is off offering a block | Apart from `quad_enter_stalled_lane`, which watches the lane valid ports through Enter with a stalled lane, only the assertions `a_off_lanes_silent` and `a_bond_lanes_empty` of `tgr_agg_bond` check that a lane that is off offers nothing and that no lane holds a block when bonded mode starts. With the round condition that waited only for the lanes of the round, as before `on_free` was added to `tgr_agg_bond`, `quad_mode_changes` (seed 116) reaches a Resize from N = 4 to 1 in which lane 1 still offers its last marker when the marker round of N = 1 is offered, and `agg_core_reset` (seed 6) a recovery toward N = 1 in which a lane that goes off still holds a block. Both tests pass when the assertion section of `tgr_agg_bond.sv` is removed, so the mutants `m64`, `m66` and `m67` are killed by these assertions alone. |
 | A raw head leaving an input stage at an instance reset is aimed at only while the raw request is set | `agg_stage_raw_head` starts the core reset of an instance in the cycle in which the raw head of its input stage leaves toward its lane, in the recovery toward independent mode, three times for each head kind (header, data block, trailer, service block) on a free-running lane and three times on a stalled lane. Each head goes ahead of the notice and decodes, the raw block behind it never reaches the lane, and a cut event holds exactly the blocks up to the head. All 24 trials hit on seed 18 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 --first-seed 1 agg_stage_raw_head`). Each of these resets falls while the raw request is still set, so the notice is never followed by a handover marker, and a second raw block is always behind the head, so a head alone in the stage is not aimed at. `quad_stage_reset_raw` resets each instance 1 to 12 cycles after the first block on its lane with free-running lanes only; 8 of its 48 trials hit the departure cycle. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | The bonded receiver model orders frames by the cycle in which they were first offered | `tb_bond_rx` hands on frames in the order in which their last blocks were first offered, which a real receiver cannot see. A frame held on a stalled lane is therefore placed ahead of later frames sent on other lanes in the meantime, so the order check of a `tgr_quad` test cannot catch a frame that a stalled lane sends late. `quad_enter_stalled_lane` checks that case with the lane valid ports and STATUS instead. The lane check for lanes that are off (`tb_quad_lane.sv`) lets a lane keep offering a block that it held from before it went off. |
+| `quad_mixed` fails on seed 31 after the Enter repair | On this tree `make regress-quad SEEDS=100` passes 99 seeds. On seed 31 an instance reports 95 lost and 314 skipped triggers in its monitor frames where the reference model allows none, around a mode change toward independent mode that takes 73 crossings, probably one made with an instance held in core reset. The tree before the repair of the Enter condition in `tgr_agg_bond` passes this seed, but its stimulus runs a few cycles apart from cycle 27,058 on, so the seed no longer reaches the same states. Whether the repaired condition holds the step too long, or the model misses a loss that the specification allows during a long step, has not been found. The seed is not in `make test`. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
