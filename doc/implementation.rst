@@ -1510,14 +1510,14 @@ Build of ``tb_quad`` on ``tgr_agg``         247 to 286 s, 1.6 GB            ``ma
                                                                             SEED=104``
 ==========================================  ==============================  ==============================
 
-On release 2.0, with the default jobs, beside two layout runs, ``make -C syn
-gl-quad`` passed on the netlist of 823,858 cells (200 cycles known, 116 s to
-compile, 88 s to run, 8.2 GB). ``make -C syn unit-synth UNITS=tgr_agg`` gave
-65,620 cells again. ``make -C syn gl-quad-test SEED="116 1 2 3"`` built in
-290 s and passed ``quad_mode_changes`` on all four seeds (233,454, 256,287,
-240,714 and 252,035 checks, 10 to 11 s each), and ``make -C syn gl-quad-test
-TEST=quad_bonded_n4 SEED=104`` built in 185 s and passed with 304,648
-checks in 10 s.
+On release 2.0 with the repaired Enter condition, ``make -C syn gl-quad``
+passed on the netlist of 823,858 cells (200 cycles known, 101 s to compile,
+174 s in all, 8.2 GB). ``make -C syn unit-synth UNITS=tgr_agg`` gave 65,493
+cells. ``make -C syn gl-quad-test SEED="116 1 2 3"`` passed
+``quad_mode_changes`` on all four seeds (249,193, 252,421, 232,468 and
+255,917 checks, 242 s with the build), and ``make -C syn gl-quad-test
+TEST=quad_bonded_n4 SEED=104`` passed with 304,649 checks (211 s with the
+build).
 
 To show that the test reads the netlist, one flop of lane 2 in a copy of the
 netlist was given the data input of its neighbour (bit 34 of the lane
