@@ -162,13 +162,10 @@ module tgr_trig_time
     hold_close_nxt = hold_close_r;
     hold_left_nxt  = hold_left_r;
     if (bcr_strobe) begin
-      if (o_window > WIN_ONE) begin
+      if (o_window > WIN_ONE || hold_running) begin
         close_use      = hold_min;
         hold_close_nxt = hold_min;
         hold_left_nxt  = (hold_left_old > hold_left_new) ? hold_left_old : hold_left_new;
-      end else if (hold_running) begin
-        close_use     = hold_close_r;
-        hold_left_nxt = hold_left_old;
       end else begin
         close_use     = close_programmed;
         hold_left_nxt = '0;
