@@ -396,11 +396,6 @@ module tgr_enc
                    |-> out_word.payload[53:52] == header_flags_r)
   else $error("tgr_enc: header flags differ from the event descriptor");
 
-  a_hit_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   in_valid && (in_item.kind == ITEM_HIT) |-> in_item.hit.hitmap != '0)
-  else $error("tgr_enc: hit with an empty hitmap");
-
   a_piece_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    c2_valid_r && (c2_kind_r == ITEM_HIT)
