@@ -431,6 +431,320 @@
     check_counters();
   endtask
 
+  // Nested BCRs that change LATENCY and WINDOW
+  localparam int NESTED_LATENCY = 30;
+  localparam int NESTED_WINDOW = 4;
+  localparam int NESTED_CASES = 7;
+  localparam int NESTED_TRIGGERS = 31;
+
+  int nested_ages[$];
+  longint unsigned nested_restore;
+  int nested_tag;
+  logic [31:0] nested_late_base;
+  logic [31:0] nested_lost_base;
+  longint unsigned nested_model_late;
+  longint unsigned nested_model_lost;
+  int nested_meets;
+  int nested_meets_one;
+  int nested_model_meets_one;
+
+  // Fill the oldest open age of each strobe from the first of two BCRs on
+  // The walk ends two strobes after the close edge has settled at the last
+  // values. Returns whether the second BCR falls in the old schedule of the
+  // first.
+  function automatic bit nested_open_ages(int first_age, int first_window, int middle_age,
+                                          int middle_window, int last_age, int gap,
+                                          output int last);
+    int first_end;
+    int hold_age;
+    int hold_end;
+    int age;
+    int closed;
+    int settled;
+    bit in_schedule;
+    first_end = first_window - 2;
+    in_schedule = gap <= first_end;
+
+    // Pick the close age and the last strobe of the second hold
+    if (in_schedule) begin
+      hold_age = first_age < middle_age ? first_age : middle_age;
+      hold_end = first_end - gap + 1 > middle_window - 1 ? first_end : gap + middle_window - 2;
+    end else begin
+      hold_age = middle_age;
+      hold_end = gap + middle_window - 2;
+    end
+
+    // Step the close edge until it rests at the last close age
+    nested_ages.delete();
+    closed = -first_age;
+    settled = -1;
+    last = -1;
+    for (int t = 0; last < 0; t++) begin
+      if (t < gap) age = t <= first_end ? first_age : middle_age;
+      else age = t <= hold_end ? hold_age : last_age;
+      if (t - age + 1 > closed) closed = t - age + 1;
+      nested_ages.push_back(t - closed);
+      if (settled < 0 && t > hold_end && t > gap && t - closed == last_age - 1) settled = t;
+      if (settled >= 0 && t == settled + 2) last = t;
+    end
+    return in_schedule;
+  endfunction
+
+  // Note LATE_HITS, LOST_HITS and the model's tally
+  task automatic nested_mark();
+    /* verilator no_inline_task */
+    repeat (COUNTER_LAG + 4) @(negedge clk);
+    apb_read(REG_LATE_HITS, nested_late_base);
+    apb_read(REG_LOST_HITS, nested_lost_base);
+    nested_model_late = scoreboard_h.model.tally.late_hits;
+    nested_model_lost = scoreboard_h.model.tally.late_hits + scoreboard_h.model.tally.no_entry;
+  endtask
+
+  // Compare both counters with the model since the mark
+  task automatic nested_compare(string what);
+    /* verilator no_inline_task */
+    logic [31:0] late;
+    logic [31:0] lost;
+    tally_t tally;
+    longint late_expected;
+    longint lost_expected;
+    repeat (COUNTER_LAG + 4) @(negedge clk);
+    apb_read(REG_LATE_HITS, late);
+    apb_read(REG_LOST_HITS, lost);
+    tally = scoreboard_h.model.tally;
+    late_expected = longint'(tally.late_hits - nested_model_late);
+    lost_expected = longint'(tally.late_hits + tally.no_entry - nested_model_lost);
+    check(longint'(late) - longint'(nested_late_base) == late_expected, $sformatf(
+          "%s: LATE_HITS rose by %0d, the model counts %0d late records",
+          what,
+          longint'(late) - longint'(nested_late_base),
+          late_expected
+          ));
+    check(longint'(lost) - longint'(nested_lost_base) == lost_expected, $sformatf(
+          "%s: LOST_HITS rose by %0d, the model counts %0d lost records",
+          what,
+          longint'(lost) - longint'(nested_lost_base),
+          lost_expected
+          ));
+    info($sformatf("%s: %0d late and %0d lost records", what, late_expected, lost_expected));
+  endtask
+
+  // Offer one record of a crossing that must be closed
+  task automatic probe_late(int age, string what);
+    /* verilator no_inline_task */
+    rec_t rec;
+    int value;
+    longint crossing;
+    longint unsigned older;
+    longint unsigned late_before;
+    int stored_before;
+    int waited;
+    @(negedge clk);
+    late_before = scoreboard_h.model.late_total;
+    crossing = scoreboard_h.model.seq - longint'(age);
+    stored_before = 0;
+    if (scoreboard_h.model.store.exists(crossing)) begin
+      stored_before = scoreboard_h.model.store[crossing].size();
+    end
+    check(scoreboard_h.model.crossing_bcid(crossing, value), $sformatf(
+          "%s: crossing of age %0d not tracked", what, age));
+    rec = '0;
+    rec.addr = ADDR_W'(2 * REGIONS_PER_PORT + int'(urange(0, REGIONS_PER_PORT - 1)));
+    rec.hitmap = PIXELS'(urange(1, 255));
+    rec.tot = draw_word();
+    rec.stamp = BCID_W'(value);
+
+    // Resolve without counting a cover point
+    older = scoreboard_h.model.points.older_epoch;
+    check(scoreboard_h.model.resolve(rec.stamp) == crossing, $sformatf(
+          "%s: stamp %0d names another crossing than age %0d", what, rec.stamp, age));
+    scoreboard_h.model.points.older_epoch = older;
+    u_matrix.directed[2].push_back(rec);
+
+    // Wait for the port to take it
+    waited = 0;
+    while (u_matrix.directed[2].size() > 0 && waited < 8) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    check(u_matrix.directed[2].size() == 0, $sformatf(
+          "%s: probe record not taken within 8 cycles", what));
+    check(scoreboard_h.model.late_total == late_before + 1 &&
+              (scoreboard_h.model.store.exists(crossing) ?
+               scoreboard_h.model.store[crossing].size() : 0) == stored_before, $sformatf(
+          "%s: the model does not drop age %0d", what, age));
+    info($sformatf("%s: record of age %0d offered", what, age));
+  endtask
+
+  // Probe the close edge on a strobe of the walk and a crossing well past it
+  task automatic nested_probe(int step, int far_age, string what);
+    /* verilator no_inline_task */
+    string where;
+    where = $sformatf("%s, strobe %0d", what, step);
+    probe_close(nested_ages[step], where);
+    if (far_age > nested_ages[step] + 1) probe_late(far_age, where);
+  endtask
+
+  // Send a TRIG on a strobe of the walk and script its event
+  // It is served when the oldest crossing of its window was still open after
+  // the close of the previous strobe.
+  task automatic nested_trig(longint unsigned first, int gap, int step, int latency, int window);
+    /* verilator no_inline_task */
+    longint unsigned crossing;
+    longint unsigned bcr;
+    bit skipped;
+    skipped = latency + window - 1 > nested_ages[step-1] + 1;
+    crossing = first + longint'(step) - longint'(latency);
+    if (crossing >= first + longint'(gap)) bcr = first + longint'(gap);
+    else if (crossing >= first) bcr = first;
+    else bcr = nested_restore;
+    script_trig(first, step, TAG_W'(nested_tag), skipped, window,
+                bcid_of(longint'(crossing) - longint'(bcr)));
+    nested_tag++;
+  endtask
+
+  // Walk one pair of BCRs from the steady values of the test
+  task automatic nested_case(int middle_latency, int middle_window, int last_latency,
+                             int last_window, int gap);
+    /* verilator no_inline_task */
+    string name;
+    string place;
+    longint unsigned previous;
+    longint unsigned first;
+    int first_age;
+    int last;
+    int triggers;
+    bit in_schedule;
+    bit running;
+    name = $sformatf(
+        "%0d %0d to %0d %0d to %0d %0d, gap %0d",
+        NESTED_LATENCY,
+        NESTED_WINDOW,
+        middle_latency,
+        middle_window,
+        last_latency,
+        last_window,
+        gap
+    );
+    first_age = NESTED_LATENCY + NESTED_WINDOW - 1;
+    in_schedule = nested_open_ages(first_age, NESTED_WINDOW, middle_latency + middle_window - 1,
+                                   middle_window, last_latency + last_window - 1, gap, last);
+    triggers = last - 1;
+    check(triggers <= NESTED_TRIGGERS, $sformatf(
+          "%s: walk of %0d triggers overfills the trigger queue", name, triggers));
+    place = "outside";
+    if (in_schedule) place = "inside";
+    info($sformatf("%s: second BCR %s the old schedule, walk of %0d strobes", name, place, last));
+    nested_mark();
+
+    // Program the middle values and send the first BCR after a probe
+    apb_write(REG_LATENCY, middle_latency);
+    apb_write(REG_WINDOW, middle_window);
+    u_fast_cmd.wait_strobes(1);
+    probe_close(first_age - 1, $sformatf("%s, strobe before the first BCR", name));
+    previous = u_fast_cmd.strobes;
+    u_fast_cmd.send(FC_BCR);
+    first = u_fast_cmd.strobes;
+    check(first == previous + 1, $sformatf(
+          "%s: first BCR not on the strobe after the probe", name));
+
+    // Trigger on the strobe between the BCRs
+    if (gap == 2) begin
+      nested_probe(0, first_age - 1, name);
+      nested_trig(first, gap, 1, middle_latency, middle_window);
+    end
+
+    // Program the last values and note the model's schedule before the BCR
+    apb_write(REG_LATENCY, last_latency);
+    apb_write(REG_WINDOW, last_window);
+    running = scoreboard_h.model.old_left > 0;
+    check(running == in_schedule, $sformatf(
+          "%s: the model %s an old schedule at the second BCR",
+          name,
+          running ? "runs" : "runs no"
+          ));
+    if (in_schedule) nested_meets++;
+    if (in_schedule && middle_window == 1) nested_meets_one++;
+    if (running && scoreboard_h.model.act_window == 1) nested_model_meets_one++;
+    send_at(first, gap, FC_BCR);
+
+    // Probe and trigger on every strobe of the walk
+    for (int step = gap; step <= last; step++) begin
+      nested_probe(step, first_age - 1, name);
+      if (step < last) nested_trig(first, gap, step + 1, last_latency, last_window);
+    end
+    wait_events(200);
+    nested_compare(name);
+
+    // Return to the steady values
+    apb_write(REG_LATENCY, NESTED_LATENCY);
+    apb_write(REG_WINDOW, NESTED_WINDOW);
+    u_fast_cmd.send(FC_BCR);
+    nested_restore = u_fast_cmd.strobes;
+    run_crossings(60);
+  endtask
+
+  // Second BCR one or two strobes into the old schedule of the first
+  task automatic test_meet_bcr_nested();
+    /* verilator no_inline_task */
+    int cases[NESTED_CASES][4] = '{
+        '{22, 1, 29, 1},
+        '{20, 2, 28, 1},
+        '{18, 1, 30, 4},
+        '{25, 3, 16, 1},
+        '{22, 1, 22, 1},
+        '{40, 4, 20, 2},
+        '{16, 1, 40, 4}
+    };
+    int expected_one;
+    hits_mean = 2;
+    drain = 4;
+    scoreboard_h.keep_events = 1;
+    nested_tag = 0;
+    nested_meets = 0;
+    nested_meets_one = 0;
+    nested_model_meets_one = 0;
+    start_up(NESTED_LATENCY, NESTED_WINDOW);
+    nested_restore = u_fast_cmd.strobes;
+    run_crossings(100);
+
+    // Walk every case with both gaps
+    expected_one = 0;
+    foreach (cases[i]) begin
+      for (int gap = 1; gap <= 2; gap++) begin
+        nested_case(cases[i][0], cases[i][1], cases[i][2], cases[i][3], gap);
+        if (cases[i][1] == 1) expected_one++;
+      end
+    end
+
+    // Require every second BCR inside a running old schedule
+    run_crossings(20);
+    drain_events();
+    compare_script();
+    info($sformatf(
+         "BCRs inside an old schedule: %0d, %0d of them with WINDOW 1 before them (model %0d, %0d)",
+         nested_meets,
+         nested_meets_one,
+         model_h.points.bcr_in_old_schedule,
+         nested_model_meets_one
+         ));
+    check(nested_meets == 2 * NESTED_CASES &&
+              model_h.points.bcr_in_old_schedule == 2 * NESTED_CASES, $sformatf(
+          "%0d BCRs met an old schedule (model %0d), expected %0d",
+          nested_meets,
+          model_h.points.bcr_in_old_schedule,
+          2 * NESTED_CASES
+          ));
+    check(nested_meets_one == expected_one && nested_model_meets_one == expected_one, $sformatf(
+          "%0d BCRs met an old schedule after WINDOW 1 (model %0d), expected %0d",
+          nested_meets_one,
+          nested_model_meets_one,
+          expected_one
+          ));
+    check_counters();
+  endtask
+
   // READBACK written while the core is in reset
   task automatic test_meet_readback_reset();
     /* verilator no_inline_task */

@@ -2987,6 +2987,7 @@ module tb_top;
       "meet_record_pair": test_meet_record_pair();
       "meet_config_bcr": test_meet_config_bcr();
       "meet_bcr_schedule": test_meet_bcr_schedule();
+      "meet_bcr_nested": test_meet_bcr_nested();
       "meet_readback_reset": test_meet_readback_reset();
       "cal_outside_window": test_cal_outside_window();
       "monitor_queue_full": test_monitor_queue_full();
