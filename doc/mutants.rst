@@ -195,6 +195,21 @@ is in every round, so dropping its term would give an equivalent mutant.
 Lane 1 goes off only at ``N`` = 1, and lane 3 at ``N`` = 1 and 2. The table
 holds 59 rows.
 
+The close schedule of ``tgr_trig_time`` was then made to take the smaller
+close age at a BCR that meets a running old schedule while WINDOW is 1. The
+edit rewrote one control line and removed the three lines below it, which
+moved the statements of ``m21``, ``m24``, ``m25`` and ``m63`` up by three
+lines, and their lines were moved with them. ``m68`` was drawn from the lines
+of ``trig`` changed since ``54f84db``, the last commit before the edit::
+
+    python3 dv/mutants/draw.py --append --seed 1 --count 2 --since 54f84db \
+        --units trig
+
+The rewritten line is the only candidate, a control line, so the draw adds
+one row, ``m68`` (and_or on the hold condition at line 165). Its test is
+``meet_bcr_nested``, which walks the BCRs that this line decides, because
+``trig`` passed on the RTL before the edit. The table holds 60 rows.
+
 Reading the table
 -----------------
 
@@ -469,3 +484,20 @@ m67    agg_core_reset     assertion ``a_bond_lanes_empty`` of
 that a lane that is off offers nothing or that a lane going off has sent its
 block (see the known issues in ``README.md``). ``agg_bond`` passes with all
 three.
+
+The row ``m68`` and the moved rows ``m21``, ``m24``, ``m25`` and ``m63`` were
+run on the RTL of the close-age fix with ``bash dv/mutants/run.sh --table
+FILE --jobs 2`` and ``TGR_BUILD_JOBS=1``, where ``FILE`` held the header of
+the table and those rows, with ``trig`` as the test of ``m68``. All five were
+killed. ``m68`` was then run alone with ``meet_bcr_nested`` as its test, which
+also killed it. The other rows and the whole table were not run again.
+
+=====  ===============  ===================================================
+Row    Test             First failure
+=====  ===============  ===================================================
+m68    meet_bcr_nested  the TRIG eight strobes after the first BCR, in the
+                        walk through LATENCY 22, WINDOW 1 to 29, 1 with a
+                        gap of one strobe, served where the script skips it
+m68    trig             an open span of 19 crossings on strobe 301, where
+                        the model gives 18
+=====  ===============  ===================================================
