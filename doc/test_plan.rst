@@ -411,10 +411,10 @@ Requests that meet
 The interface specification lists the requests that meet on one resource and
 gives the outcome of each (Where requests meet). The tests below produce the
 meetings and register edges that the tests above leave out. meet_record_pair,
-meet_config_bcr, meet_bcr_schedule and cal_outside_window place their
-triggers on chosen strobes and compare the header tag, window, skipped flag
-and BCID of every event with a script written from the specification, besides
-the model's checks.
+meet_config_bcr, meet_bcr_schedule, meet_bcr_nested and cal_outside_window
+place their triggers on chosen strobes and compare the header tag, window,
+skipped flag and BCID of every event with a script written from the
+specification, besides the model's checks.
 
 ===================  ========================================================
 Test                 What it checks
@@ -444,6 +444,22 @@ meet_bcr_schedule    A second BCR on the strobe after a BCR that changes the
                      LATE_HITS must rise by the model's count in each
                      sequence. Triggers on both sides of the first window that
                      stays open are compared with the script.
+meet_bcr_nested      Two BCRs one and two strobes apart, from LATENCY 30 and
+                     WINDOW 4 through (L1, W1) to (L2, W2), for the values
+                     (22, 1, 29, 1), (20, 2, 28, 1), (18, 1, 30, 4),
+                     (25, 3, 16, 1), (22, 1, 22, 1), (40, 4, 20, 2) and
+                     (16, 1, 40, 4). Every second BCR falls in the old
+                     schedule of the first, and eight of them follow WINDOW 1.
+                     The test computes the oldest open age of each strobe
+                     from the close rule of the specification. From the
+                     second BCR until two strobes after the close boundary
+                     has settled, a record of that age and one just older
+                     are offered on every strobe, together with one of age
+                     32 once that crossing is closed. The model must store
+                     and drop them as computed. Every strobe of the walk
+                     that carries no BCR carries a TRIG, whose event is
+                     compared with the script, and LATE_HITS and LOST_HITS
+                     must rise by the model's count in each of the 14 walks.
 meet_readback_reset  Four READBACK writes during a core reset with the lane
                      free, in its second cycle, its last cycle and between.
                      Every write is accepted and all four frames arrive after
@@ -541,10 +557,13 @@ count.
        on the firing strobe in four. A CAL that armed would give an event
        with no trigger.
    * - BCR during the old-schedule strobes of an earlier BCR
-     - meet_bcr_schedule, mixed
-     - meet_bcr_schedule runs the three sequences above. mixed draws BCRs 0
-       to 4 crossings apart at random, and its regression counts those
-       inside an old schedule.
+     - meet_bcr_schedule, meet_bcr_nested, mixed
+     - meet_bcr_schedule runs the three sequences above. meet_bcr_nested
+       changes LATENCY and WINDOW at both BCRs in 14 walks, and requires all
+       14 second BCRs inside the old schedule and the 8 of them after
+       WINDOW 1, counted both from the specification and by the model.
+       mixed draws BCRs 0 to 4 crossings apart at random, and its regression
+       counts those inside an old schedule.
    * - BCR while already synchronized
      - bcid_wrap, meet_bcr_schedule
      - bcid_wrap sends four BCRs into traffic at LATENCY 100 with triggers
