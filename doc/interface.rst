@@ -76,8 +76,8 @@ cycle, except in one cycle per crossing, which it spends on the close of a
 crossing. While every group has free entries and at least four ports offer a
 record in every cycle, the ports therefore take at least 44 records per
 crossing, counted from a strobe at which no record waits inside the instance.
-With all eight ports offering in every cycle under the same conditions, no
-port waits more than 4 cycles between two handshakes.
+With all eight ports offering in every cycle under the same conditions, two
+handshakes of one port are at most 4 cycles apart.
 
 Fast commands
 ~~~~~~~~~~~~~
@@ -194,10 +194,12 @@ Calibration trigger
 ~~~~~~~~~~~~~~~~~~~
 
 A CAL on a strobe arms a trigger that fires on the strobe CAL_DELAY strobes
-later with the tag CAL_TAG (both sampled at the CAL strobe). A CAL that
-arrives while a calibration trigger is armed is ignored. When a TRIG arrives
-on the strobe where the calibration trigger fires, the TRIG is taken first
-and the calibration trigger second, both with the same window.
+later with the tag CAL_TAG. Both are taken as the registers hold them in the
+cycle of the CAL strobe, so a write that completes in that cycle applies to
+the next CAL, as for LATENCY and WINDOW at a BCR. A CAL that arrives while a
+calibration trigger is armed is ignored. When a TRIG arrives on the strobe
+where the calibration trigger fires, the TRIG is taken first and the
+calibration trigger second, both with the same window.
 
 Served, skipped and lost
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -213,11 +215,11 @@ before its strobe's close. It is *served* when all of these hold:
 
 Otherwise it is *skipped*: its event is a header with the skipped flag set
 and a trailer with no hits. A skipped trigger takes a place in the skip queue
-until its event is emitted. When 32 skipped events are waiting, a trigger
-that would be skipped is *lost*: it is counted in TRIG_LOST, produces no
-event and takes no place in the event sequence, and the next event header
-carries the number of triggers lost since the previous header (saturating at
-255).
+until its header has been sent to the encoder. When 32 skipped events are
+waiting, a trigger that would be skipped is *lost*: it is counted in
+TRIG_LOST, produces no event and takes no place in the event sequence, and
+the next event header carries the number of triggers lost since the previous
+header (saturating at 255).
 
 Events leave in the order of their triggers, served and skipped together,
 each exactly once.
@@ -333,10 +335,10 @@ Trailer not yet offered                        0 to ``G``
 Cut by a core reset                            0 to ``G``
 =============================================  ==============================
 
-A read of GATED_HITS returns the value of the cycle of its setup phase, so a
-trailer counts as offered when it is offered in that cycle or earlier. A
-core reset drops the walks in flight but keeps the counter, so the gated
-hits that a cut event had counted stay in it, and the event adds no more.
+For a read, a trailer counts as offered when it is offered in the cycle of
+the setup phase or earlier. A core reset drops the walks in flight but keeps
+the counter, so the gated hits that a cut event had counted stay in it, and
+the event adds no more.
 
 Fine time on the lane
 ~~~~~~~~~~~~~~~~~~~~~
@@ -429,7 +431,7 @@ Block timing
 ``o_lane_valid`` rises for a new block no earlier than six cycles after the
 previous block was taken, and the block is held unchanged until
 ``i_lane_ready`` is high. With ``i_lane_ready`` high throughout, a block is
-taken every six cycles.
+taken every six cycles. A core reset restarts this timing.
 
 Framing
 ~~~~~~~
@@ -445,7 +447,9 @@ ones.
 Block choice
 ~~~~~~~~~~~~
 
-For each block the lane sends, in this order of preference:
+In normal and PRBS mode the lane chooses each block two cycles before it
+offers it, which is four cycles after the previous block was taken. It
+chooses, in this order of preference:
 
 1. a pending service frame, if no event word is waiting or at least 31
    blocks have been taken since the previous service frame;
@@ -461,9 +465,10 @@ PRBS mode
 
 With ``LANE_CTRL.PRBS`` set, the lane sends data blocks whose payload is the
 PRBS-31 sequence, unscrambled, and no event words or service frames. The
-generator holds the last 31 bits, all ones on entry, and every payload bit
-is a new bit ``x[n] = x[n-31] ^ x[n-28]``, sent ``P[0]`` first. The
-scrambler does not advance during PRBS blocks. The mode changes
+generator holds the last 31 bits, all ones on entry, and every payload bit is
+a new bit ``x[n] = x[n-31] ^ x[n-28]``, sent ``P[0]`` first. The scrambler
+does not advance during PRBS blocks. A write of ``LANE_CTRL.PRBS`` applies
+from the first block choice after the cycle of the write. The mode changes
 only between events, so an event that has started is finished first, and
 ``STATUS.PRBS`` shows the mode in force. The first block after leaving PRBS
 mode is an idle, so that the receiver's descrambler resynchronizes before
@@ -494,19 +499,28 @@ Unlike normal mode, a service frame is therefore never sent inside an
 event. The spacing counts raw blocks taken.
 
 ``o_lane_raw`` changes only between frames, in a cycle in which no event is
-open (before any header, or after a trailer or a service block) and no
-block is offered. It follows a changed request at the first such point, and
-at the latest ``BLOCK_CYCLES`` cycles after the request changed or after the
-last block of the open event was taken, whichever is later, provided every
-block offered meanwhile is taken at once. The raw request wins over PRBS
-mode: from the cycle after ``i_lane_raw`` rises no PRBS block is chosen
-(one chosen in the cycle it rises is still sent), the lane goes
-from PRBS to raw mode at its next block choice without an idle, and
-``STATUS.PRBS`` is clear. The first block after leaving raw mode is an idle,
-scrambled with the state that the scrambler held before raw mode, and the
-lane then resumes the block timing above, with a new block no earlier than
-six cycles after the last raw block was taken. If ``LANE_CTRL.PRBS`` is set,
-PRBS blocks follow that idle.
+open (before any header, or after a trailer or a service block) and no block
+is offered. The lane registers ``i_lane_raw`` before the request steers the
+block choice, and it enters raw mode only at a block choice. ``o_lane_raw``
+therefore rises in the cycle after the first block choice outside an event
+that follows the cycle in which ``i_lane_raw`` rose. It falls in the first
+cycle in which no event is open and no block is offered, counted from the
+second cycle after the one in which ``i_lane_raw`` fell. Either way it
+follows at the latest ``BLOCK_CYCLES + 1`` cycles after the request changed
+or after the last block of the open event was taken, whichever is later,
+provided every block offered meanwhile is taken at once. On an idle instance
+with ``i_lane_ready`` high throughout, ``o_lane_raw`` rises 7 cycles after a
+request that rises in the cycle of a block choice, and 2 to 6 cycles after
+one that rises in any other cycle.
+
+The raw request wins over PRBS mode: from the cycle after ``i_lane_raw``
+rises no PRBS block is chosen (one chosen in the cycle it rises is still
+sent), the lane goes from PRBS to raw mode at its next block choice without
+an idle, and ``STATUS.PRBS`` is clear. The first block after leaving raw mode
+is an idle, scrambled with the state that the scrambler held before raw mode,
+and the lane then resumes the block timing above, with a new block no earlier
+than six cycles after the last raw block was taken. If ``LANE_CTRL.PRBS`` is
+set, PRBS blocks follow that idle.
 
 While ``i_rst_n`` is low, ``o_lane_raw`` equals ``i_lane_raw`` in every
 cycle, so the lane starts in the requested mode when the reset ends. A lane that leaves the core reset in raw mode sends no idle
@@ -531,7 +545,8 @@ All registers are 32 bits wide at word addresses. An access to an unmapped
 address, a write to a read-only register, a write with ``i_pstrb`` other
 than ``4'b1111`` and a write of an out-of-range value answer ``o_pslverr``
 and change nothing. Reads of write-only registers return 0 without error.
-Transfers complete with no wait states.
+Transfers complete with no wait states, and a read returns the value of the
+cycle of its setup phase.
 
 =======  ==============  ====  ===========  ==================================
 Address  Name            Type  Reset        Meaning
@@ -578,8 +593,18 @@ Address  Name            Type  Reset        Meaning
                                             time gate
 =======  ==============  ====  ===========  ==================================
 
+STATUS.SYNCED is set from the cycle after the synchronizing BCR strobe and
+is clear from the second cycle of a core reset. STATUS.RAW is the level of
+``o_lane_raw`` in the cycle of the setup phase.
+
 Counters are 32 bits and saturate. A COUNTER_CLEAR write wins over
-increments in the same cycle.
+increments in the same cycle. A read includes a late record in LOST_HITS and
+LATE_HITS when its setup phase comes at least 4 cycles after the take of the
+record, and a lost or skipped trigger in TRIG_LOST or SKIPPED when it comes
+at least 6 cycles after the strobe of the trigger. An event is in EVENTS
+from the cycle in which its trailer is first offered. A record dropped for
+want of an entry is counted in LOST_HITS when it is dropped inside the
+instance.
 
 CORRECTED and UNCORRECTABLE count only the link words that the design uses.
 The free-list prefetch reads ahead of the words it has checked, so when a
@@ -625,11 +650,16 @@ frame with that address and the register's value in the cycle of the write.
 The queue holds four frames. A READBACK write with an unmapped or write-only
 address, or while the queue is full, answers ``o_pslverr`` and queues
 nothing. With ``LANE_CTRL.MONITOR`` set, a monitor frame is queued every
-MON_PERIOD slots (blocks taken, or six-cycle slots in raw mode), cycling through the counters from LOST_HITS to
-SCRUBBED. A monitor frame that finds the queue full is skipped and the next
-one moves on to the following counter. GATED_HITS is not in the monitor
-cycle, so that the lane of an instance with the fine-time settings at their
-reset values is that of release 1.0. Read it with READBACK.
+MON_PERIOD slots (blocks taken, or six-cycle slots in raw mode), cycling
+through the counters from LOST_HITS to SCRUBBED. A monitor frame that finds
+the queue full is skipped and the next one moves on to the following counter.
+The slot count restarts from zero while MONITOR is clear and at
+``i_presetn``, so the first frame is queued at the MON_PERIOD-th slot that
+ends after MONITOR is set. The counter cycle starts at LOST_HITS after
+``i_presetn``, and otherwise it goes on from the counter after the one of the
+last frame due. GATED_HITS is not in the monitor cycle, so that the lane of
+an instance with the fine-time settings at their reset values is that of
+release 1.0. Read it with READBACK.
 
 The programmed configuration (LATENCY, WINDOW, CAL_DELAY, CAL_TAG, LANE_CTRL,
 MON_PERIOD, FINE_CTRL, GATE_START, GATE_LENGTH) and the active LATENCY,
@@ -775,12 +805,12 @@ Raw           at most two, and none when the lane offers no block in cycle
 ============  ================================================================
 
 In normal mode the lane holds one block at a time and takes it from the queue
-two cycles before it offers it, so the rule is exact. This includes PRBS
-mode, in which the lane takes no frame from the queue. In raw mode the lane
-can hold a second block behind the offered one, which the ports do not show.
-Two frames are held when the lane is stalled in raw mode while
-``i_lane_raw`` stays high, outside an event, with no event word waiting and
-at least two frames queued.
+at its block choice, so the rule is exact. This includes PRBS mode, in which
+the lane takes no frame from the queue. In raw mode the lane can hold a
+second block behind the offered one, which the ports do not show. Two frames
+are held when the lane is stalled in raw mode while ``i_lane_raw`` stays
+high, outside an event, with no event word waiting and at least two frames
+queued.
 
 Nothing is queued while ``i_presetn`` is low, so a longer pulse has the same
 outcome as a pulse of one cycle, and the lane keeps offering the frames it
@@ -860,7 +890,8 @@ Lane blocks
 Every lane obeys the block timing of the instance lane in every mode: a new
 block is offered no earlier than ``BLOCK_CYCLES`` (6) cycles after the
 previous block on that lane was taken, and it is held unchanged until taken.
-A lane that is off offers nothing.
+A core reset of ``tgr_agg`` restarts this timing. A lane that is off offers
+nothing.
 
 Block types
 ~~~~~~~~~~~
@@ -1221,7 +1252,9 @@ PRBS on      bonded at MODE's ``N``, MODE asks for     first PRBS round
 A step reads MODE in the cycle it starts, so a MODE write that completes in
 that cycle or later, during the step, is applied when the step ends.
 ``STATUS.CHANGE`` is set while a step runs, and the other STATUS fields show
-the mode in force.
+the mode in force. When no step is running, a MODE write that completes in
+cycle ``A`` starts its step in cycle ``A + 1``, and STATUS shows CHANGE from
+cycle ``A + 2``.
 
 Enter
    The raw request of all four instances is set. Each lane keeps carrying
@@ -1287,8 +1320,9 @@ Registers of tgr_agg
 The register rules of the instance apply: 32-bit registers at word
 addresses, ``o_pslverr`` with no change for an unmapped address, a write to
 a read-only register, a write with ``i_pstrb`` other than ``4'b1111`` and an
-out-of-range value, write-only registers read as 0, counters of 32 bits that
-saturate, and COUNTER_CLEAR winning over increments in the same cycle.
+out-of-range value, write-only registers read as 0, a read returning the
+value of the cycle of its setup phase, counters of 32 bits that saturate, and
+COUNTER_CLEAR winning over increments in the same cycle.
 
 =======  ================  ====  ===========  =================================
 Address  Name              Type  Reset        Meaning
@@ -1299,9 +1333,10 @@ Address  Name              Type  Reset        Meaning
                                               RAW, ``[11:8]`` LANE_ON,
                                               ``[12]`` PRBS
 0x008    MODE              RW    0            ``[0]`` BONDED, ``[2:1]`` LANES
-                                              (0 to 2), ``[3]`` PRBS; PRBS
-                                              needs BONDED; other bits must
-                                              be 0
+                                              (0 to 2), ``[3]`` PRBS; a value
+                                              with PRBS set and BONDED clear
+                                              is out of range; other bits
+                                              must be 0
 0x00C    AM_PERIOD         RW    1024         16 to 65535 rounds between
                                               marker rounds
 0x010    START_LEVEL       RW    8            1 to 32 blocks

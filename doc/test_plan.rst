@@ -285,9 +285,9 @@ ingress_rate       Every port offers a record in every cycle for 200
                    20 crossings. At every strobe at least 44 records per
                    crossing must have been taken since the start. The records
                    taken in each cycle are printed as a histogram.
-ingress_fair       The load of ingress_rate. No port may wait more than 4
-                   cycles between two handshakes. The records and the longest
-                   wait of every port are printed.
+ingress_fair       The load of ingress_rate. Two handshakes of one port may be
+                   at most 4 cycles apart. The records and the longest wait
+                   of every port are printed.
 buffer_capacity    LATENCY 500, WINDOW 4 and no trigger, so that nothing closes
                    while the buffer fills. Records of the current crossing
                    are offered on every port until 16,384 are stored, with
