@@ -76,6 +76,8 @@ Plusarg                Default    Meaning
 ``+stall=N``           0          percentage of cycles the lane is stalled
 ``+crossings=N``       per test   length of the main traffic phase
 ``+verbose``           off        print every event as it is matched
+``+empty_hitmaps=N``   per test   percentage of random records with an empty
+                                  hitmap, 0 except in mixed and quad_mixed
 =====================  =========  ===============================================
 
 Build the testbench with ``--x-initial unique --x-assign unique`` so that
@@ -318,6 +320,19 @@ steer_most_free    group_empty with ``+steer_check``, which turns on the
                    steering assertion ``a_steer_most_free``: every cycle that
                    pushes records into the group streams must follow the
                    steering rule of ``microarchitecture.rst`` (tgr_ingress).
+hit_empty_hitmap   LATENCY 16, WINDOW 1 and a TRIG on every strobe. Records
+                   with hitmap 0x00 are offered in one crossing and the
+                   strobes go on until the event of that crossing has
+                   arrived: one record alone with SEND clear and set (17
+                   and 25 code bits), one beside hitmap 0x1F with SEND
+                   clear and beside 0x05 with SEND set (64 bits each),
+                   four alone (68 bits), and one empty and one ordinary
+                   record on each of the eight ports with SEND clear and
+                   set. The event must carry every record once, the empty
+                   ones with no ToT, and the trailer must count them. It
+                   must fill exactly the data blocks that the code lengths
+                   of the specification need, and no other event may carry
+                   a hit.
 mixed              Every feature of the tests above drawn at random within one
                    run of 20,000 crossings, with core and register-file resets
                    in traffic and link errors written into the link RAM (see
@@ -619,6 +634,15 @@ The remaining episodes draw nothing. Every draw comes from ``$urandom``
 seeded with the test seed, so a seed repeats its run exactly. LATENCY values
 are drawn between 16 and 64 half of the time, between 65 and 200 three times
 in ten and between 201 and 500 otherwise.
+
+About 2 % of the records that the matrix draws in ``mixed`` have an empty
+hitmap, as do those of ``quad_mixed``. The share is set with
+``+empty_hitmaps=N`` and is 0 in every other test. The matrix decides it
+with a generator of its own, seeded like that of the fine time, and only
+while the share is above 0. The other tests therefore offer exactly the
+records they offered before, and a ``mixed`` seed draws its actions as it
+would without the empty hitmaps. Both tests print the records drawn with an
+empty hitmap and the hits received with one, and fail when none is received.
 
 Four core resets are planned in two pairs. The first pair starts between 10 %
 and 35 % of the run, the second between 55 % and 80 %, and the two resets of a
@@ -1204,11 +1228,14 @@ would need.
      - Whether walks finished out of order is not visible at the ports.
    * - Encoder codes hitmaps as a binary tree, sends ToT of hit pixels only
        and packs 64-bit words
-     - Every test, big_event_stall
-     - The lane receiver decodes every hit of random hitmaps 1 to 255. The
-       hitmap, address, offset and ToT of hit pixels are compared with the
-       stored record. The stream must decode to exactly the trailer count,
-       fill the right number of data blocks and be padded with zeros.
+     - Every test, big_event_stall, hit_empty_hitmap, mixed
+     - The lane receiver decodes every hit of random hitmaps 1 to 255, and
+       in mixed also of the empty hitmap, whose code ends at the root ``00``
+       with no ToT. hit_empty_hitmap sends empty hitmaps alone and beside
+       ordinary ones, with and without the fine time. The hitmap, address,
+       offset and ToT of hit pixels are compared with the stored record.
+       The stream must decode to exactly the trailer count, fill the right
+       number of data blocks and be padded with zeros.
      - None.
    * - Lane frames 64b/66b blocks with the sync header and the self-synchronous
        scrambler
@@ -2017,7 +2044,8 @@ quad_svc_standalone            four register-file resets with standalone instanc
                                two, one and no frames from before the reset arrive,
                                in the order written and ahead of the READBACK of ID
                                of the first cycle after the reset
-quad_mixed                     all of the above drawn at random, for
+quad_mixed                     all of the above drawn at random, with about 2 % of
+                               the records with an empty hitmap, for
                                ``make regress-quad``
 agg_stage_reset_independent    instance core reset in independent mode while the
                                input stage and the lane register hold scrambled

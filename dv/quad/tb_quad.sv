@@ -227,6 +227,7 @@ module tb_quad;
         trig_spacing = 20;
         stall_percent = 10;
         crossings = 20000;
+        empty_hitmap_percent = 2;
       end
       default: ;
     endcase

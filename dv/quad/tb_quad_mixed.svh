@@ -210,6 +210,8 @@
   endtask
 
   function automatic void mixed_report();
+    longint unsigned drawn;
+    longint unsigned received;
     info($sformatf(
          "drawn: %0d episodes, %0d mode changes (%0d with a second write, %0d through PRBS), %0d lane holds, %0d stall rates",
          quad_count.episodes,
@@ -241,6 +243,21 @@
          ));
     info($sformatf("drawn: %0d fine-time writes, %0d of them with no BCR right after",
                    quad_count.fine_writes, quad_count.fine_writes_waiting));
+
+    // Check that records with an empty hitmap reached the lanes
+    if (empty_hitmap_percent > 0) begin
+      drawn = g_instance[0].u_matrix.empty_generated + g_instance[1].u_matrix.empty_generated +
+          g_instance[2].u_matrix.empty_generated + g_instance[3].u_matrix.empty_generated;
+      received = 0;
+      for (int k = 0; k < INSTANCES; k++) received += empty_hits[k];
+      info($sformatf(
+           "empty hitmaps: %0d records drawn at %0d %%, %0d hits received",
+           drawn,
+           empty_hitmap_percent,
+           received
+           ));
+      check(received > 0, "no hit with an empty hitmap received");
+    end
   endfunction
 
   // Fine-time events and gated hits seen by the models

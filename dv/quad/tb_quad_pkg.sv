@@ -193,6 +193,7 @@ package tb_quad_pkg;
   longint unsigned service_delivered[BOARDS];
   longint unsigned late_events[BOARDS];
   longint unsigned fine_hits[BOARDS];
+  longint unsigned empty_hits[BOARDS];
   longint unsigned header_misses = 0;
 
   // Fresh models and boards
@@ -217,6 +218,7 @@ package tb_quad_pkg;
       lossy_dropped[k] = 0;
       cut_events[k] = 0;
       fine_hits[k] = 0;
+      empty_hits[k] = 0;
       board_active[k] = k < INSTANCES;
     end
     for (int l = 0; l < LANES; l++) begin
@@ -386,6 +388,7 @@ package tb_quad_pkg;
       hitmap = 0;
 
       // Walk the tree, lower half first
+      // A root of 00 ends the code with an empty hitmap and no ToT.
       for (int half = 0; half < 2; half++) begin
         if (root[1-half]) begin
           pairs = pull_node(words, position);
@@ -398,8 +401,7 @@ package tb_quad_pkg;
           end
         end
       end
-      check(hitmap != 0, $sformatf(
-            "source %0d: hit %0d of event L1ID %0d has an empty hitmap", source, n, event_seen.l1id));
+      if (hitmap == 0) empty_hits[source]++;
 
       // Read the ToT of hit pixels
       tot = 0;

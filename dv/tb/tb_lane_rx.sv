@@ -54,6 +54,7 @@ module tb_lane_rx
   longint unsigned waiting_service_inside = 0;
   longint unsigned waiting_service_outside = 0;
   longint unsigned events_seen = 0;
+  longint unsigned empty_hits = 0;
   longint unsigned cut_events = 0;
   bit measure = 0;
 
@@ -180,6 +181,7 @@ module tb_lane_rx
       hitmap = 0;
 
       // Walk the tree, lower half first
+      // A root of 00 ends the code with an empty hitmap and no ToT.
       for (int half = 0; half < 2; half++) begin
         if (root[1-half]) begin
           pairs = pull_node(position);
@@ -192,8 +194,7 @@ module tb_lane_rx
           end
         end
       end
-      check(hitmap != 0, $sformatf("hit %0d of event L1ID %0d has an empty hitmap", n, current.l1id
-            ));
+      if (hitmap == 0) empty_hits++;
 
       // Read the ToT of hit pixels
       tot = 0;

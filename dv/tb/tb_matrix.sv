@@ -51,6 +51,26 @@ module tb_matrix
     return fine_state;
   endfunction
 
+  // Empty hitmaps come from a generator of their own too, and only while
+  // empty_hitmap_percent is set, so that every other draw of a run stays that
+  // of a matrix without them.
+  logic [31:0] empty_state = '0;
+  longint unsigned empty_generated = 0;
+
+  function automatic logic [31:0] empty_random();
+    string path;
+    if (empty_state == 0) begin
+      path = $sformatf("%m");
+      empty_state = 32'(seed) * 32'h85EB_CA6B + 32'd7;
+      foreach (path[i]) empty_state = empty_state * 32'd31 + 32'(path[i]);
+      if (empty_state == 0) empty_state = 32'd1;
+    end
+    empty_state ^= empty_state << 13;
+    empty_state ^= empty_state >> 17;
+    empty_state ^= empty_state << 5;
+    return empty_state;
+  endfunction
+
   // Per-port queues in release order, directed records first
   queued_t queue[NUM_PORTS][$];
   rec_t directed[NUM_PORTS][$];
@@ -74,10 +94,16 @@ module tb_matrix
   // Build one random record of the current crossing
   function automatic rec_t make_record(logic [BCID_W-1:0] stamp);
     rec_t rec;
-    rec.fine = draw_fine();
-    rec.addr = ADDR_W'(urange(0, REGIONS - 1));
+    rec.fine   = draw_fine();
+    rec.addr   = ADDR_W'(urange(0, REGIONS - 1));
     rec.hitmap = PIXELS'(urange(1, 255));
-    rec.tot = draw_word();
+    if (empty_hitmap_percent > 0) begin
+      if (empty_random() % 100 < 32'(empty_hitmap_percent)) begin
+        rec.hitmap = '0;
+        empty_generated++;
+      end
+    end
+    rec.tot   = draw_word();
     rec.stamp = stamp;
     return rec;
   endfunction

@@ -575,6 +575,17 @@
          scoreboard_h.readback_frames,
          scoreboard_h.monitor_frames
          ));
+
+    // Check that records with an empty hitmap reached the lane
+    if (empty_hitmap_percent > 0) begin
+      info($sformatf(
+           "empty hitmaps: %0d records drawn at %0d %%, %0d hits received",
+           u_matrix.empty_generated,
+           empty_hitmap_percent,
+           u_lane.empty_hits
+           ));
+      check(u_lane.empty_hits > 0, "no hit with an empty hitmap received");
+    end
   endfunction
 
   task automatic test_mixed();

@@ -85,6 +85,7 @@ package tb_pkg;
   int crossings = 0;
   bit verbose = 0;
   bit service_frames = 1;
+  int empty_hitmap_percent = 0;
 
   // Fine-time settings that start_up programs before its BCR
   fine_cfg_t fine_settings = FINE_RESET;
@@ -207,6 +208,7 @@ package tb_pkg;
     if ($value$plusargs("crossings=%d", value)) crossings = value;
     if ($test$plusargs("verbose")) verbose = 1;
     if ($test$plusargs("no_service")) service_frames = 0;
+    if ($value$plusargs("empty_hitmaps=%d", value)) empty_hitmap_percent = value;
     if ($test$plusargs("fine_send")) fine_settings.send = 1;
     if ($test$plusargs("fine_gate")) fine_settings.gate = 1;
     if ($value$plusargs("gate_start=%d", value)) fine_settings.start = TIME_W'(value);

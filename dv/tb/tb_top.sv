@@ -2842,6 +2842,7 @@ module tb_top;
   `include "tb_resets.svh"
   `include "tb_service_reset.svh"
   `include "tb_fine.svh"
+  `include "tb_hitmap.svh"
 
   // Pick the defaults of each test
   function automatic void set_defaults(string name);
@@ -2901,7 +2902,9 @@ module tb_top;
         trig_spacing = 20;
         stall_percent = 10;
         crossings = 20000;
+        empty_hitmap_percent = 2;
       end
+      "hit_empty_hitmap": hits_mean = 0;
       "fine_gate_edges": hits_mean = 0;
       "fine_gate_full": hits_mean = 0;
       "fine_gate_boundary": hits_mean = 0;
@@ -3016,6 +3019,7 @@ module tb_top;
       "fine_gate_saturate": test_fine_gate_saturate();
       "fine_draw": test_fine_draw();
       "fine_truncated_readable": test_fine_truncated_readable();
+      "hit_empty_hitmap": test_hit_empty_hitmap();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     end_test();
