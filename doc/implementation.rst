@@ -1037,7 +1037,8 @@ NUM_CORES=2`` and the same for ``tgr_agg_src``), ``make -C syn boundary``
 checked 147 chains. All 55 chains of ``tgr_quad`` fitted, and with the
 routed report of ``tgr_ingress`` of the reordered arbiter so did the 92
 chains of ``tgr_top``. On release 2.0 the same check of the 147 chains
-passes, with all 147 fitting. The repaired Enter condition of
+passes, with all 147 fitting, and so it does on this tree with the routed
+reports of ``tgr_trig`` and ``tgr_enc`` laid out again. The repaired Enter condition of
 ``tgr_agg_bond`` lengthens its path from ``i_ind_valid``, so the tightest
 chain of ``tgr_quad`` on release 2.0 is the one from ``agg_in.o_raw``
 through ``agg_src`` to ``agg_bond.i_ind_valid``, with +139.2 ps, and the
@@ -1214,8 +1215,12 @@ WC and the clock skew at BC, the hold skew that OpenSTA reports, come from
 ``make -C syn pnr-sta``, which ``make pnr`` calls on each unit, with the
 extracted parasitics and a propagated clock.
 
-The table below gives the layouts of release 2.0. The reference latency is
-the line ``latency WC reference`` of the committed port report, which
+The table below gives the layouts of this tree. ``tgr_trig`` and ``tgr_enc``
+were laid out on it, ``tgr_trig`` with the close age of a BCR that meets a
+running old schedule at WINDOW 1 and ``tgr_enc`` without an assertion that
+synthesis leaves out, so its figures are those of release 2.0. The other
+eight units have the RTL and layouts of release 2.0. The reference latency
+is the line ``latency WC reference`` of the committed port report, which
 ``make -C syn pnr-sta`` writes.
 
 ===========  ==========  ==========  ==========  ============  ====================  ==========  ==========
@@ -1226,7 +1231,7 @@ tgr_ingress  0           +260.0 ps   +16.0 ps    591           205.2 ps         
 tgr_alloc    0           +58.2 ps    +1.5 ps     2,276         550.7 ps              117.5 ps    passed
 tgr_bucket   0           +112.6 ps   +11.0 ps    1,125         422.9 ps              97.6 ps     passed
 tgr_expire   0           +632.9 ps   +17.8 ps    195           232.8 ps              28.1 ps     passed
-tgr_trig     0           +394.4 ps   +14.3 ps    62            214.5 ps              21.5 ps     passed
+tgr_trig     0           +343.4 ps   +16.1 ps    68            222.4 ps              22.2 ps     passed
 tgr_walk     0           +501.0 ps   +13.6 ps    491           227.6 ps              27.8 ps     passed
 tgr_evb      0           +546.7 ps   +15.7 ps    170           211.7 ps              17.6 ps     passed
 tgr_enc      0           +736.7 ps   +19.5 ps    140           133.5 ps              15.8 ps     passed
