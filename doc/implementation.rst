@@ -1074,15 +1074,16 @@ RTL and which flow settings each layout run had.
 Synthesis of ``tgr_top``
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below were measured on release 2.0.
+The figures below were measured on release 2.0 with the repaired close age
+at a BCR.
 
 ===================================  =======================  ==================
 Figure                               Value                    Measured by
 ===================================  =======================  ==================
-Cells                                189,155                  ``make synth``
+Cells                                188,709                  ``make synth``
 Macros                               128                      ``make synth``
-Worst setup slack                    +137.6 ps                ``make synth``
-Worst setup slack after sizing       +442.1 ps                ``make synth``
+Worst setup slack                    +136.9 ps                ``make synth``
+Worst setup slack after sizing       +490.0 ps                ``make synth``
 Control outputs after reset          known for 200 cycles     ``make -C syn gl``
 Smoke test on the netlist            passed on seeds 1 to 3   ``make -C syn
                                                               gl-test``
@@ -1091,8 +1092,7 @@ Smoke test on the netlist            passed on seeds 1 to 3   ``make -C syn
 The RTL of ``tgr_top`` holds 12 voted registers, counted as the
 ``tgr_tmr_reg`` instances in the RTL: nine in ``tgr_csr`` and three in
 ``tgr_trig_time``. ``make synth`` checks that each has three copies of one
-flop per bit. The count that its check printed on release 2.0 is not kept in
-the repository.
+flop per bit, and its check passed on all 12.
 
 On release 1.1 the same target gave 176,969 cells (64 fakeram_256x64 and 64
 fakeregfile_128x64 macros), 86,435 um2 with the macros, a worst setup slack
@@ -1114,6 +1114,10 @@ the directory forwarding compare. After sizing, the worst path ran from
 placed on the reset net ahead of the ready gate of the port. Layout buffers
 the reset net again, so this figure follows the buffer tree rather than the
 logic.
+With the repaired close age at a BCR, the worst path before sizing again
+runs from the operation register of an update stage to the slot-valid flops
+of a ``tgr_bucket_group``, and after sizing from ``i_rst_n`` to
+``o_cg_ready`` of port 5.
 
 An earlier synthesis failed by 288 ps after sizing on
 the link write (update stage, write mux, SECDED encoder and a fanout of 33 to
@@ -1127,18 +1131,19 @@ Synthesis of ``tgr_quad``
 
 ``make synth SYNTH_TOP=tgr_quad`` runs the same steps on ``tgr_quad``, from
 the files of ``rtl/tgr_quad_asap7.f`` and the macro models, with
-``syn/config_quad.mk``. The figures below were measured on release 2.0.
+``syn/config_quad.mk``. The figures below were measured on release 2.0 with
+the repaired close age at a BCR.
 
 ===================================  =======================  ===========================
 Figure                               Value                    Measured by
 ===================================  =======================  ===========================
-Cells                                823,858                  ``make synth
+Cells                                821,210                  ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Macros                               512                      ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Worst setup slack                    +136.9 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
-Worst setup slack after sizing       +423.2 ps                ``make synth
+Worst setup slack after sizing       +390.2 ps                ``make synth
                                                               SYNTH_TOP=tgr_quad``
 Check of the voted registers         passed                   ``make synth
                                                               SYNTH_TOP=tgr_quad``
@@ -1146,7 +1151,7 @@ Check of the voted registers         passed                   ``make synth
 
 The RTL of ``tgr_quad`` holds 51 voted registers, counted as the
 ``tgr_tmr_reg`` instances in the RTL: 12 in each of the four instances and
-three in ``tgr_agg_csr``.
+three in ``tgr_agg_csr``, and the check of ``make synth`` passed on all 51.
 
 On release 1.1, with the input stage of ``tgr_agg`` and the reordered
 ingress arbiter, the same target gave 768,991 cells, 353,913 um2 with the
@@ -1155,7 +1160,10 @@ macros, a worst setup slack of +136.9 ps, 0 ps of total negative slack and
 steps, the three steps took 36 min, and Yosys took 30 min 57 s and at most
 3.2 GB, on a machine shared with a random regression and a CI run. An
 earlier run on the RTL before the input stage took 24 min 15 s in all, and
-3.6 GB in the OpenROAD run of its timing step, under GNU ``time -v``.
+3.6 GB in the OpenROAD run of its timing step, under GNU ``time -v``. With
+the repaired close age at a BCR, the three steps took 28 min 25 s and at most
+3.9 GB under GNU ``time -v``, and Yosys took 23 min 53 s and at most 3.2 GB by
+its log, on a machine shared with a layout run.
 
 On release 1.1 the worst path before sizing was that of ``tgr_top``, from
 the operation register of a ``tgr_bucket_group`` update stage to its
@@ -1164,8 +1172,11 @@ slot-valid flops, in instance 0. After sizing it ran from the core reset
 the reset net and the ready gate of a column-group port. Like those of
 ``tgr_top``, these figures have no wire load and no clock tree, and the
 chains of ``tgr_quad`` are timed in one netlist without the wire and gate
-allowances of ``make -C syn boundary``. The gate-level runs of this netlist
-are described under Gate-level runs of ``tgr_quad``.
+allowances of ``make -C syn boundary``. With the repaired close age at a
+BCR, the worst path before sizing is the same path in instance 2, and after
+sizing the worst path runs from ``i_rst_n[2]`` to ``o_cg_ready[12]``, port 4
+of instance 2. The gate-level runs of this netlist are described under
+Gate-level runs of ``tgr_quad``.
 
 Units
 ~~~~~
@@ -1413,9 +1424,10 @@ seed.
 The build takes 17 to 25 minutes with three jobs, most of it in Verilator,
 and the smoke test itself runs in under two seconds.
 
-On release 2.0 the smoke test passed on the netlist with ``SEED="1 2 3"``
-(4,211, 4,191 and 4,210 checks), and the build took 1,156 s (``make -C syn
-gl-test SEED="1 2 3"``). On release 1.1 it gave 3,756, 3,763 and 3,735
+On release 2.0 with the repaired close age at a BCR, the smoke test passed
+on the netlist with ``SEED="1 2 3"`` (4,202, 4,197 and 4,216 checks), and the
+build took 934 s with two jobs (``make -C syn gl-test SEED="1 2 3"
+JOBS=2``). On release 1.1 it gave 3,756, 3,763 and 3,735
 checks and a build of 1,003 s with three jobs, and on release 1.0 the build
 took 1,388 s while other builds shared the machine.
 
@@ -1510,11 +1522,12 @@ Build of ``tb_quad`` on ``tgr_agg``         247 to 286 s, 1.6 GB            ``ma
                                                                             SEED=104``
 ==========================================  ==============================  ==============================
 
-On release 2.0 with the repaired Enter condition, ``make -C syn gl-quad``
-passed on the netlist of 823,858 cells (200 cycles known, 101 s to compile,
-174 s in all, 8.2 GB). ``make -C syn unit-synth UNITS=tgr_agg`` gave 65,493
-cells. ``make -C syn gl-quad-test SEED="116 1 2 3"`` passed
-``quad_mode_changes`` on all four seeds (249,193, 252,421, 232,468 and
+On release 2.0 with the repaired close age at a BCR, ``make -C syn gl-quad``
+passed on the netlist of 821,210 cells (200 cycles known, 117 s to compile,
+208 s in all, 8.2 GB). On release 2.0 with the repaired Enter condition,
+before the close age was repaired, ``make -C syn unit-synth UNITS=tgr_agg``
+gave 65,493 cells. On that RTL ``make -C syn gl-quad-test SEED="116 1 2 3"``
+passed ``quad_mode_changes`` on all four seeds (249,193, 252,421, 232,468 and
 255,917 checks, 242 s with the build), and ``make -C syn gl-quad-test
 TEST=quad_bonded_n4 SEED=104`` passed with 304,649 checks (211 s with the
 build).
