@@ -280,7 +280,10 @@ package tb_quad_pkg;
   endfunction
 
   // Takes older than this before a delivered header belong to frames that were cut
-  localparam int HEADER_TAKE_AGE = 2000;
+  // A frame on a held lane is delivered after the later frames of its round
+  // on the other lanes, so the age must exceed the longest lane hold of the
+  // random test (250 crossings, 3,000 cycles) with room for the stall rates.
+  localparam int HEADER_TAKE_AGE = 6000;
 
   // Find the lane take of a header
   // Lanes of one round can be taken in different cycles, so the takes of a
