@@ -104,7 +104,7 @@ inline, because Verilator rejects that write in an out-of-line task.
 | `make regress SEEDS=N` | the `mixed` random test on N seeds (default 10), three at a time; `FIRST_SEED=S` starts at seed S (default 1), so `FIRST_SEED=101 SEEDS=300` runs seeds 101 to 400 | no |
 | `make regress-quad SEEDS=N` | the `quad_mixed` random test of `tgr_quad` on N seeds, with the same options as `make regress` | no |
 | `make elab` | Yosys elaboration of `tgr_top` and `tgr_quad`, fails on latches, loops, undriven or multiply driven nets | yes |
-| `make mutants` | 59 planted one-line faults, each against its test | yes |
+| `make mutants` | 60 planted one-line faults, each against its test | yes |
 | `make formal` | bounded proofs of entry conservation, single allocation and the list-path invariants, the bucket's handling of uncorrectable link words, trigger-order proofs of the trigger path, an unbounded proof of the input stage of `tgr_agg`, frame order through the merge and the bond, and the simulation twins of every property | yes |
 | `make formal-deep` | entry conservation proved to the first reuse of an entry, at a depth taken from the reuse cover, header order to 32 cycles, the trailer bounds to 44 cycles, frame order from the instances to the lanes to 16 steps and through the bond to 28 steps with one lane | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points | yes |
@@ -201,18 +201,18 @@ names an earlier release.
 | Records lost at 20 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 40 crossings, 200,000 crossings | under 0.1 %, every loss counted, on each of three seeds | 0 of 3,998,404, 3,999,581 and 3,999,251 records, no event truncated | `make test` (`hit_loss_20`, `hit_loss_20_seed2`, `hit_loss_20_seed3`) |
 | Blocks carrying event data while event data waits, one trigger per 20 crossings, LATENCY 100, no service frames | at least 95 %, no trigger skipped | 99.87 % over 5,288 blocks, none skipped | `make test` (`lane_efficiency`) |
 | Blocks carrying event data while event data waits at the operating point: 12 hits per crossing, LATENCY 500, WINDOW 4, one trigger per 20 crossings, monitor frames at MON_PERIOD 32 and READBACK writes, 50,000 crossings | at least 95 %, no trigger skipped or lost, on each of three seeds | 96.58 %, 96.63 % and 96.54 % over 85,567, 87,760 and 84,247 blocks, none skipped or lost, at most 18 triggers waiting | `make test` (`lane_efficiency_op`, `lane_efficiency_op_seed2`, `lane_efficiency_op_seed3`) |
-| Records taken with all eight ports offering in every cycle, LATENCY 16, 200 crossings | at least 44 per crossing, no port waiting more than 4 cycles | 44.1 per crossing (8,816 records), longest wait 3 cycles, on seeds 34 and 35 | `make test` (`ingress_rate`, `ingress_fair`) |
+| Records taken with all eight ports offering in every cycle, LATENCY 16, 200 crossings | at least 44 per crossing, two handshakes of one port at most 4 cycles apart | 44.1 per crossing (8,816 records), handshakes of one port at most 3 cycles apart, on seeds 34 and 35 | `make test` (`ingress_rate`, `ingress_fair`) |
 | Header latency on an idle instance, LATENCY 16 and 500, WINDOW 1 to 4 | within 120 cycles | 57 cycles worst, at WINDOW 4 for both LATENCY values (21, 33, 45 and 57 cycles for WINDOW 1 to 4 at each) | `make test` (`latency_target`, `latency_target_500`) |
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.20 % to 0.40 % per group on free-list entries and at most 0.07 % on fresh entries, 0.12 % to 0.49 % on free-list entries and at most 0.10 % on fresh entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,706 of 2,734), 99.5 % branch arms (870 of 874), every one of the 41 cover points hit | `make coverage` |
 | Mutants | every one killed or proved equivalent | On release 2.0, 57 of 59 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived. Three of the four rows on the round condition of `tgr_agg_bond` (`m64`, `m66` and `m67`) are killed by assertions of `tgr_agg_bond` alone (see known issues) | `make mutants` |
-| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +137.6 ps (+442.1 ps after gate sizing), 189,155 cells, 128 macros | `make synth` |
-| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). All ten units of `tgr_top` on this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+394.4 ps, +14.3 ps, 62, 21.5 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
-| Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of release 2.0, on seeds 1, 2 and 3 (4,211, 4,191 and 4,210 checks, build 1,156 s), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
+| Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+490.0 ps after gate sizing), 188,709 cells, 128 macros | `make synth` |
+| Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). All ten units of `tgr_top` on this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+343.4 ps, +16.1 ps, 68, 22.2 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
+| Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of this tree, on seeds 1, 2 and 3 (4,202, 4,197 and 4,216 checks, build 934 s with two jobs), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
 | Chains between the units of `tgr_top` and `tgr_quad` | every chain checked and fits | All 147 chains checked on this tree, and all fit. The tightest of `tgr_top` (the stream items of `tgr_ingress` through `tgr_alloc` to the read grant of `tgr_walk`) by +87.8 ps, the tightest of `tgr_quad` (the raw level of an input stage through `tgr_agg_src` to the independent valid of `tgr_agg_bond`) by +139.2 ps | `make -C syn boundary` |
-| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
+| Mixed random test, 20,000 crossings a seed | every seed passes | seeds 1 to 100 pass on this tree, with about 2 % of the records offered with an empty hitmap, and seeds 401 to 500 passed on release 1.0 | `make regress SEEDS=100`, `make regress FIRST_SEED=401 SEEDS=100` |
 
 The list-path proofs of `make formal` are bounded at depths 12 to 17 steps,
 including the induction invariants at 12. `make formal-deep` reaches the
@@ -304,10 +304,10 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
 | Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | 99 of seeds 1 to 100 pass on this tree, seed 31 fails (see known issues). On the tree before the Enter repair seed 31 passes | `make regress-quad SEEDS=100` |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
-| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+423.2 ps after gate sizing), 823,858 cells, 512 macros, TMR check passed, 1,405 s | `make synth SYNTH_TOP=tgr_quad` |
+| Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+390.2 ps after gate sizing), 821,210 cells, 512 macros, TMR check passed, 1,705 s in all (1,426 s in Yosys) | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,493 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
-| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 2.0 with the repaired Enter, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` (65,493 cells) with the four instances as RTL, on seeds 116, 1, 2 and 3 (249,193, 252,421, 232,468 and 255,917 checks, 242 s with the build), and `quad_bonded_n4` on seed 104 (304,649 checks, 211 s with the build) | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
-| Whole netlist of `tgr_quad` started from X | every control output known after reset | On release 2.0 with the repaired Enter, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 823,858 cells (compile 101 s, 174 s in all, 8.2 GB maximum resident size under GNU `time -v`) | `make -C syn gl-quad` |
+| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 2.0 with the repaired Enter, with the instances as the RTL before the close-age fix of this tree, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` (65,493 cells) with the four instances as RTL, on seeds 116, 1, 2 and 3 (249,193, 252,421, 232,468 and 255,917 checks, 242 s with the build), and `quad_bonded_n4` on seed 104 (304,649 checks, 211 s with the build) | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
+| Whole netlist of `tgr_quad` started from X | every control output known after reset | On this tree, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 821,210 cells (compile 117 s, 208 s in all, 8.2 GB maximum resident size under GNU `time -v`) | `make -C syn gl-quad` |
 
 ## Fine time and time gate
 
@@ -371,4 +371,5 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | A raw head leaving an input stage at an instance reset is aimed at only while the raw request is set | `agg_stage_raw_head` starts the core reset of an instance in the cycle in which the raw head of its input stage leaves toward its lane, in the recovery toward independent mode, three times for each head kind (header, data block, trailer, service block) on a free-running lane and three times on a stalled lane. Each head goes ahead of the notice and decodes, the raw block behind it never reaches the lane, and a cut event holds exactly the blocks up to the head. All 24 trials hit on seed 18 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 --first-seed 1 agg_stage_raw_head`). Each of these resets falls while the raw request is still set, so the notice is never followed by a handover marker, and a second raw block is always behind the head, so a head alone in the stage is not aimed at. `quad_stage_reset_raw` resets each instance 1 to 12 cycles after the first block on its lane with free-running lanes only; 8 of its 48 trials hit the departure cycle. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | The bonded receiver model orders frames by the cycle in which they were first offered | `tb_bond_rx` hands on frames in the order in which their last blocks were first offered, which a real receiver cannot see. A frame held on a stalled lane is therefore placed ahead of later frames sent on other lanes in the meantime, so the order check of a `tgr_quad` test cannot catch a frame that a stalled lane sends late. `quad_enter_stalled_lane` checks that case with the lane valid ports and STATUS instead. The lane check for lanes that are off (`tb_quad_lane.sv`) lets a lane keep offering a block that it held from before it went off. |
 | `quad_mixed` fails on seed 31, a fault of the testbench | On this tree `make regress-quad SEEDS=100` passes 99 seeds. On seed 31 lane 0, the only lane at N = 1, is held for about 170 crossings, so triggers queue, skip and are lost as specified. A register-file reset then starts a Leave, and the monitor frames queued before it, which carry the old TRIG_LOST and SKIPPED counts, still drain during the Leave as the specification allows. The scoreboard exempts only five such frames after a reset and compares the rest with the zeroed tally, so it reports 95 lost and 314 skipped triggers where it allows none, and later that the counts went down. The Enter repair only shifted the stimulus of this seed into this state. A scoreboard change that exempts every frame from before the reset was tried on this seed, but it was not run on the other tests that share the scoreboard and is not in this tree. |
+| Empty hitmaps and nested BCRs are checked in part | The unit bench of `tgr_enc` never offers an empty hitmap, because its table of code lengths has no entry for one, so the root code `00` is driven only by `hit_empty_hitmap`, `mixed` and `quad_mixed`. `meet_bcr_nested` sees the close age of the design through its events and through LATE_HITS and LOST_HITS at the end of each of its 14 walks, not strobe by strobe, because its probe records are judged by the model alone. It probes no strobe between its two BCRs, and none of its walks puts the second BCR after the old schedule has ended. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
