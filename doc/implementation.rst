@@ -1529,13 +1529,14 @@ Build of ``tb_quad`` on ``tgr_agg``         247 to 286 s, 1.6 GB            ``ma
 
 On release 2.0 with the repaired close age at a BCR, ``make -C syn gl-quad``
 passed on the netlist of 821,210 cells (200 cycles known, 117 s to compile,
-208 s in all, 8.2 GB). On release 2.0 with the repaired Enter condition,
-before the close age was repaired, ``make -C syn unit-synth UNITS=tgr_agg``
-gave 65,493 cells. On that RTL ``make -C syn gl-quad-test SEED="116 1 2 3"``
-passed ``quad_mode_changes`` on all four seeds (249,193, 252,421, 232,468 and
-255,917 checks, 242 s with the build), and ``make -C syn gl-quad-test
-TEST=quad_bonded_n4 SEED=104`` passed with 304,649 checks (211 s with the
-build).
+208 s in all, 8.2 GB). On the same tree ``make -C syn unit-synth
+UNITS=tgr_agg`` gave 65,493 cells, and ``make -C syn gl-quad-test SEED="116 1
+2 3" JOBS=2`` passed ``quad_mode_changes`` on all four seeds (247,688,
+243,184, 224,293 and 251,811 checks, build 397 s, 16 to 23 s a seed), and
+``make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104 JOBS=2`` passed with
+288,797 checks (build 433 s). On release 2.0 with the repaired Enter
+condition, before the close age was repaired, the same runs gave 249,193,
+252,421, 232,468 and 255,917 checks and 304,649 checks.
 
 To show that the test reads the netlist, one flop of lane 2 in a copy of the
 netlist was given the data input of its neighbour (bit 34 of the lane

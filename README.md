@@ -306,7 +306,7 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
 | Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+390.2 ps after gate sizing), 821,210 cells, 512 macros, TMR check passed, 1,705 s in all (1,426 s in Yosys) | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,493 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
-| Synthesized netlist of `tgr_quad` in a chip test | passes | On release 2.0 with the repaired Enter, with the instances as the RTL before the close-age fix of this tree, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` (65,493 cells) with the four instances as RTL, on seeds 116, 1, 2 and 3 (249,193, 252,421, 232,468 and 255,917 checks, 242 s with the build), and `quad_bonded_n4` on seed 104 (304,649 checks, 211 s with the build) | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
+| Synthesized netlist of `tgr_quad` in a chip test | passes | On this tree, `quad_mode_changes`, which walks every pair of modes including N = 4, passed on the netlist of `tgr_agg` (65,493 cells) with the four instances as RTL, on seeds 116, 1, 2 and 3 (247,688, 243,184, 224,293 and 251,811 checks, build 397 s with two jobs), and `quad_bonded_n4` on seed 104 (288,797 checks, build 433 s) | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn gl-quad-test SEED="116 1 2 3"`, `make -C syn gl-quad-test TEST=quad_bonded_n4 SEED=104` |
 | Whole netlist of `tgr_quad` started from X | every control output known after reset | On this tree, `o_cg_ready`, `o_pready`, `o_pslverr` and `o_lane_valid` known for 200 cycles after reset, 821,210 cells (compile 117 s, 208 s in all, 8.2 GB maximum resident size under GNU `time -v`) | `make -C syn gl-quad` |
 
 ## Fine time and time gate
