@@ -295,9 +295,9 @@ when any row fails or when more than two rows are waived.
 Results
 -------
 
-The results table below was measured on release 2.0 by ``make mutants`` in
-the ``.ci/run`` of this tree, which gave 55 of 55 rows: 53 killed and 2
-proved equivalent, none waived. The runs that follow were made as rows were
+The results table below was measured on this tree by ``make mutants`` in
+its ``.ci/run``, which gave 60 of 60 rows: 58 killed and 2 proved
+equivalent, none waived. The runs that follow were made as rows were
 drawn and moved. The line numbers of seven rows (alloc, bucket and csr)
 were moved to follow their statements after edits above them, and those
 rows were run again. The line of ``m03`` (the free-count update of
@@ -350,7 +350,7 @@ is waived.
 =======  ======  ========  ==========  =========
 Unit     Rows    Killed    Equivalent  Survived
 =======  ======  ========  ==========  =========
-agg      6       6         0           0
+agg      10      10        0           0
 alloc    4       4         0           0
 bucket   2       2         0           0
 csr      5       5         0           0
@@ -360,9 +360,9 @@ expire   2       2         0           0
 ingress  5       4         1           0
 lane     2       2         0           0
 quad     2       2         0           0
-trig     9       8         1           0
+trig     10      9         1           0
 walk     11      11        0           0
-Total    55      53        2           0
+Total    60      58        2           0
 =======  ======  ========  ==========  =========
 
 The table of 51 rows before the gated drop was measured as a whole by

@@ -207,7 +207,7 @@ names an earlier release.
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.20 % to 0.40 % per group on free-list entries and at most 0.07 % on fresh entries, 0.12 % to 0.49 % on free-list entries and at most 0.10 % on fresh entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
 | Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,706 of 2,734), 99.5 % branch arms (870 of 874), every one of the 41 cover points hit | `make coverage` |
-| Mutants | every one killed or proved equivalent | On release 2.0, 57 of 59 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived. Three of the four rows on the round condition of `tgr_agg_bond` (`m64`, `m66` and `m67`) are killed by assertions of `tgr_agg_bond` alone (see known issues) | `make mutants` |
+| Mutants | every one killed or proved equivalent | On this tree, 58 of 60 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived. Three of the four rows on the round condition of `tgr_agg_bond` (`m64`, `m66` and `m67`) are killed by assertions of `tgr_agg_bond` alone (see known issues) | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+490.0 ps after gate sizing), 188,709 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). All ten units of `tgr_top` on this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+343.4 ps, +16.1 ps, 68, 22.2 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
 | Synthesized netlist of `tgr_top` in a top-level test | passes | `smoke` passed on the netlist of this tree, on seeds 1, 2 and 3 (4,202, 4,197 and 4,216 checks, build 934 s with two jobs), and control outputs are known for 200 cycles after reset from X | `make -C syn gl-test SEED="1 2 3"`, `make -C syn gl` |
