@@ -75,10 +75,10 @@ or branch and have no points.
 Results
 -------
 
-On release 2.0, ``make coverage`` over the 203 tests of ``dv/tests.list``,
-in the ``.ci/run`` of this tree, gave 2,704 of 2,732 lines (99.0 %) and 870
-of 874 branch arms (99.5 %), with every one of the 41 cover points of the
-test plan hit and every item passed.
+On this tree, ``make coverage`` over the 210 tests of ``dv/tests.list``, in
+its ``.ci/run``, gave 2,703 of 2,731 lines (99.0 %) and 872 of 876 branch
+arms (99.5 %), with every one of the 41 cover points of the test plan hit
+and every item passed.
 
 The figures per file below come from an earlier run of ``make coverage``,
 in the ``.ci/run`` before release 1.1 was named, over the 147 tests of that

@@ -80,13 +80,13 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 `N passed, N failed`. `make regress SEEDS=N` runs the `mixed` random test,
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
-`make formal` and `make coverage`. On release 2.0, `make test` gave 206
-passed, 0 failed and 2 known. `.ci/run` in a fresh clone of this tree with
-an empty `HOME` passed in 2,621 s on eight cores with `TGR_BUILD_JOBS=3`,
-while a synthesis and regressions ran beside it: `make test` gave 206
-passed, 0 failed and 2 known, `make mutants` 59 of 59 (57 killed, 2 proved
-equivalent), `make formal` 23 of 23 and `make coverage` 99.0 % of lines and
-99.5 % of branches with every cover point hit.
+`make formal` and `make coverage`. `.ci/run` in a fresh clone of this tree
+with an empty `HOME` passed in 2,858 s on eight cores with
+`TGR_BUILD_JOBS=3`, while random regressions and a netlist test ran beside
+it: `make test` gave 208 passed, 0 failed and 2 known, `make mutants` 60 of
+60 (58 killed, 2 proved equivalent), `make formal` 23 of 23 and `make
+coverage` 99.0 % of lines and 99.5 % of branches with every cover point
+hit.
 
 `make test` and `make regress` compile the C++ of each testbench on every
 core unless you limit them to N jobs with `TGR_BUILD_JOBS=N`. They build in
@@ -206,7 +206,7 @@ names an earlier release.
 | Records stored with no trigger and nothing closing before the first record is lost, LATENCY 500, WINDOW 4 | 16,384 (four groups of 4,096 entries) | 16,384 in each of two fills, the second after the first had closed, and the next 100 records lost and counted in LOST_HITS, on seed 37 | `make test` (`buffer_capacity`) |
 | Free-list allocation rate per group | one entry a cycle | 3,601 entries in 3,609 cycles, none held back | `make test` (`listpath_appends`) |
 | Walk reads lost to bank conflicts at LATENCY 16, WINDOW 1 | under 5 % | 0.20 % to 0.40 % per group on free-list entries and at most 0.07 % on fresh entries, 0.12 % to 0.49 % on free-list entries and at most 0.10 % on fresh entries over seeds 1 to 10 | `make test` (`listpath_rw_per_cycle`), `python3 dv/run_tests.py --seeds 10 listpath_rw_per_cycle` |
-| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,706 of 2,734), 99.5 % branch arms (870 of 874), every one of the 41 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, `tgr_agg` and `tgr_quad` included | 90 % each | 99.0 % lines (2,703 of 2,731), 99.5 % branch arms (872 of 876), every one of the 41 cover points hit | `make coverage` |
 | Mutants | every one killed or proved equivalent | On this tree, 58 of 60 killed and 2 proved equivalent by eqy (`m19` and `m48`), none waived. Three of the four rows on the round condition of `tgr_agg_bond` (`m64`, `m66` and `m67`) are killed by assertions of `tgr_agg_bond` alone (see known issues) | `make mutants` |
 | Setup slack at 480 MHz, slow corner, before placement | no negative slack | +136.9 ps (+490.0 ps after gate sizing), 188,709 cells, 128 macros | `make synth` |
 | Routed units, worst setup and hold slack at WC and BC | no negative slack, no router violation, every unit | With the port budgets measured from the reference flop and the shipped flow, every unit closes with 0 router violations (worst setup slack at WC, worst hold slack at BC, hold buffers, clock skew at BC). All ten units of `tgr_top` on this tree: `tgr_ingress` (+260.0 ps, +16.0 ps, 591, 26.8 ps), `tgr_alloc` (+58.2 ps, +1.5 ps, 2,276, 117.5 ps), `tgr_bucket` (+112.6 ps, +11.0 ps, 1,125, 97.6 ps), `tgr_trig` (+343.4 ps, +16.1 ps, 68, 22.2 ps), `tgr_walk` (+501.0 ps, +13.6 ps, 491, 27.8 ps), `tgr_csr` (+461.9 ps, +15.5 ps, 70, 14.5 ps), `tgr_evb` (+546.7 ps, +15.7 ps, 170, 17.6 ps), `tgr_enc` (+736.7 ps, +19.5 ps, 140, 15.8 ps), `tgr_expire` (+632.9 ps, +17.8 ps, 195, 28.1 ps) and `tgr_lane` (+499.5 ps, +18.3 ps, 77, 10.2 ps) | `make pnr PNR_UNITS=...`, `make -C syn pnr-sta` |
