@@ -1941,6 +1941,14 @@ instance toward ``tgr_agg``. The standalone instances take a block in the
 cycle after ``tgr_agg`` took a scrambled block from their chip twins, and the
 receiver model uses the port to place the notice of an instance reset.
 
+Every standalone instance has a model of its own that checks its APB
+responses. Its lane takes no block while its chip twin is in bonded mode, so
+its queued frames stay there. A READBACK write to a chip or standalone
+instance may be refused while four or more of its frames queued since the
+last register-file reset have not arrived. It may also be refused once
+monitoring of the instance has been turned on or off, until the next
+register-file reset, because a monitor frame can still be queued.
+
 =============================  ======================================================
 Test                           Checks
 =============================  ======================================================

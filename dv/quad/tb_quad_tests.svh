@@ -53,10 +53,14 @@
   endtask
 
   // Monitor frames of one instance on or off
+  // The standalone instance takes the same writes, and a monitor frame can
+  // stay in its queue while tgr_agg takes no scrambled blocks from the chip.
   task automatic monitor(int k, bit on, int period = 64);
     /* verilator no_inline_task */
     boards[k].monitor_allowed = 1;
     models[k].monitor_lingering = 1;
+    boards[INSTANCES+k].monitor_allowed = 1;
+    models[INSTANCES+k].monitor_lingering = 1;
     if (on) inst_write(k, REG_MON_PERIOD, period);
     inst_write(k, REG_LANE_CTRL, on ? 32'd2 : 32'd0);
   endtask
