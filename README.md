@@ -302,7 +302,7 @@ lanes) and 140 at N = 4 and 12 hits (88 % of four lanes).
 | Header latency on an idle chip, bonded | first header of a trigger within 120 cycles, each later one within 120 cycles plus the slots of the frames ahead | first header at most 63 cycles at N = 1, 2 and 4, every later header at least 45 cycles inside its bound | `make test` (`quad_latency`) |
 | Header latency of an idle instance in raw mode, at `tgr_top` | within 120 cycles | 54 cycles worst | `make test` (`quad_raw_latency`) |
 | Frames per source with every source always ready | a quarter, within one | 200, 200, 200 and 200 of 800 at N = 4 and at N = 1 | `make test` (`agg_fairness`) |
-| Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | 99 of seeds 1 to 100 pass on this tree, seed 31 fails (see known issues). On the tree before the Enter repair seed 31 passes | `make regress-quad SEEDS=100` |
+| Random test of `tgr_quad` (`quad_mixed`, 20,000 crossings a seed) | every seed passes | seeds 1 to 100 pass on this tree, with about 2 % of the records offered with an empty hitmap. With them off, seed 31 fails (see known issues) | `make regress-quad SEEDS=100` |
 | Independent mode against four instances run alone | bit-exact | about 5,400 to 5,600 blocks per lane equal | `make test` (`quad_independent`) |
 | Synthesis of `tgr_quad` before placement, slow corner | no negative slack | +136.9 ps (+390.2 ps after gate sizing), 821,210 cells, 512 macros, TMR check passed, 1,705 s in all (1,426 s in Yosys) | `make synth SYNTH_TOP=tgr_quad` |
 | Synthesis of `tgr_agg` before placement, slow corner | no negative slack | 65,493 cells with the input stages (`make -C syn unit-synth UNITS=tgr_agg`). The timing was measured before the input stages were added: 62,697 cells, +1,277.4 ps register to register, +578.6 ps or more on the ports | `make -C syn unit-synth UNITS=tgr_agg`, `make -C syn unit-ports unit-timing PORT_UNITS=tgr_agg` |
@@ -370,6 +370,7 @@ of one trigger per 24 crossings at 12 hits per crossing and WINDOW 4.
 | Few checks see a lane that is off offering a block | Apart from `quad_enter_stalled_lane`, which watches the lane valid ports through Enter with a stalled lane, only the assertions `a_off_lanes_silent` and `a_bond_lanes_empty` of `tgr_agg_bond` check that a lane that is off offers nothing and that no lane holds a block when bonded mode starts. With the round condition that waited only for the lanes of the round, as before `on_free` was added to `tgr_agg_bond`, `quad_mode_changes` (seed 116) reaches a Resize from N = 4 to 1 in which lane 1 still offers its last marker when the marker round of N = 1 is offered, and `agg_core_reset` (seed 6) a recovery toward N = 1 in which a lane that goes off still holds a block. Both tests pass when the assertion section of `tgr_agg_bond.sv` is removed, so the mutants `m64`, `m66` and `m67` are killed by these assertions alone. |
 | A raw head leaving an input stage at an instance reset is aimed at only while the raw request is set | `agg_stage_raw_head` starts the core reset of an instance in the cycle in which the raw head of its input stage leaves toward its lane, in the recovery toward independent mode, three times for each head kind (header, data block, trailer, service block) on a free-running lane and three times on a stalled lane. Each head goes ahead of the notice and decodes, the raw block behind it never reaches the lane, and a cut event holds exactly the blocks up to the head. All 24 trials hit on seed 18 and on seeds 1 to 10 (`python3 dv/run_tests.py --seeds 10 --first-seed 1 agg_stage_raw_head`). Each of these resets falls while the raw request is still set, so the notice is never followed by a handover marker, and a second raw block is always behind the head, so a head alone in the stage is not aimed at. `quad_stage_reset_raw` resets each instance 1 to 12 cycles after the first block on its lane with free-running lanes only; 8 of its 48 trials hit the departure cycle. A scrambled block offered by an instance during its own core reset would be taken and kept, which a conforming instance never does. |
 | The bonded receiver model orders frames by the cycle in which they were first offered | `tb_bond_rx` hands on frames in the order in which their last blocks were first offered, which a real receiver cannot see. A frame held on a stalled lane is therefore placed ahead of later frames sent on other lanes in the meantime, so the order check of a `tgr_quad` test cannot catch a frame that a stalled lane sends late. `quad_enter_stalled_lane` checks that case with the lane valid ports and STATUS instead. The lane check for lanes that are off (`tb_quad_lane.sv`) lets a lane keep offering a block that it held from before it went off. |
-| `quad_mixed` fails on seed 31, a fault of the testbench | On this tree `make regress-quad SEEDS=100` passes 99 seeds. On seed 31 lane 0, the only lane at N = 1, is held for about 170 crossings, so triggers queue, skip and are lost as specified. A register-file reset then starts a Leave, and the monitor frames queued before it, which carry the old TRIG_LOST and SKIPPED counts, still drain during the Leave as the specification allows. The scoreboard exempts only five such frames after a reset and compares the rest with the zeroed tally, so it reports 95 lost and 314 skipped triggers where it allows none, and later that the counts went down. The Enter repair only shifted the stimulus of this seed into this state. A scoreboard change that exempts every frame from before the reset was tried on this seed, but it was not run on the other tests that share the scoreboard and is not in this tree. |
+| The `tgr_quad` scoreboard compares monitor frames from before a register-file reset with the zeroed tally | `quad_mixed` offers empty hitmaps, and it passes seeds 1 to 100 on this tree. With them off (`+empty_hitmaps=0`, the stimulus of release 2.0) it fails on seed 31. There lane 0, the only lane at N = 1, is held for about 170 crossings, so triggers queue, skip and are lost as specified. A register-file reset then starts a Leave, and the monitor frames queued before it, which carry the old TRIG_LOST and SKIPPED counts, still drain during the Leave as the specification allows. The scoreboard exempts only five such frames after a reset and compares the rest with the zeroed tally, so it reports 95 lost and 314 skipped triggers where it allows none, and later that the counts went down. A scoreboard change that exempts every frame from before the reset was tried on this seed, but it was not run on the other tests that share the scoreboard and is not in this tree. |
+| The READBACK answers of `tgr_quad` are checked loosely | Once monitoring of an instance has been turned on or off, the bench accepts a refused READBACK to that instance and to its standalone copy until the next register-file reset, where the `tgr_top` bench stops allowing it 192 blocks after monitoring is turned off. The standalone copies decode their service frames only in the raw-mode tests, so elsewhere their models never see a frame leave, and after four READBACK writes a copy's answer is not checked until the next register-file reset. `quad_mixed` checks the copies against their own models only, not against the chip instances. |
 | Empty hitmaps and nested BCRs are checked in part | The unit bench of `tgr_enc` never offers an empty hitmap, because its table of code lengths has no entry for one, so the root code `00` is driven only by `hit_empty_hitmap`, `mixed` and `quad_mixed`. `meet_bcr_nested` sees the close age of the design through its events and through LATE_HITS and LOST_HITS at the end of each of its 14 walks, not strobe by strobe, because its probe records are judged by the model alone. It probes no strobe between its two BCRs, and none of its walks puts the second BCR after the old schedule has ended. |
 | N = 1 at 3 hits per crossing is beyond one lane | At 3 hits per crossing per quadrant on one bonded lane, LATENCY 500, WINDOW 4 and one trigger per 20 crossings, the four instances bring about 41 blocks per trigger for the lane's 40 slots, so trigger bursts fill the 32-entry trigger queues. `quad_load_n1_hits3_seed2` and `quad_load_n1_hits3_seed3` skip 9 to 10 and 30 to 33 triggers per instance and are listed as known misses. Skipped triggers still give headers in order. The N = 1 load point of the targets is 2 hits per crossing, and it passes on three seeds. |
