@@ -81,8 +81,8 @@ runs the tests of `dv/tests.list`, printing one line per test and a final
 which draws every feature at once, on seeds 1 to N in the same way. CI runs
 `.ci/run`, which calls `make lint`, `make test`, `make elab`, `make mutants`,
 `make formal` and `make coverage`. `.ci/run` in a fresh clone of this tree
-with an empty `HOME` passed in 2,858 s on eight cores with
-`TGR_BUILD_JOBS=3`, while random regressions and a netlist test ran beside
+with an empty `HOME` passed in 2,884 s on eight cores with
+`TGR_BUILD_JOBS=3`, while random regressions ran beside
 it: `make test` gave 208 passed, 0 failed and 2 known, `make mutants` 60 of
 60 (58 killed, 2 proved equivalent), `make formal` 23 of 23 and `make
 coverage` 99.0 % of lines and 99.5 % of branches with every cover point
