@@ -597,14 +597,16 @@ STATUS.SYNCED is set from the cycle after the synchronizing BCR strobe and
 is clear from the second cycle of a core reset. STATUS.RAW is the level of
 ``o_lane_raw`` in the cycle of the setup phase.
 
-Counters are 32 bits and saturate. A COUNTER_CLEAR write wins over
-increments in the same cycle. A read includes a late record in LOST_HITS and
-LATE_HITS when its setup phase comes at least 4 cycles after the take of the
-record, and a lost or skipped trigger in TRIG_LOST or SKIPPED when it comes
-at least 6 cycles after the strobe of the trigger. An event is in EVENTS
-from the cycle in which its trailer is first offered. A record dropped for
-want of an entry is counted in LOST_HITS when it is dropped inside the
-instance.
+Counters are 32 bits and saturate. A COUNTER_CLEAR write whose access phase
+is in cycle c clears every count that a read set up in cycle c + 2 would
+return, so reads set up in cycles c + 1 and c + 2 return 0, and it keeps
+every later count. A register-file reset whose last cycle is c does the
+same. A read includes a late record in LOST_HITS and LATE_HITS when its
+setup phase comes at least 4 cycles after the take of the record, and a lost
+or skipped trigger in TRIG_LOST or SKIPPED when it comes at least 6 cycles
+after the strobe of the trigger. An event is in EVENTS at the latest from
+the cycle in which its trailer is first offered. A record dropped for want
+of an entry is counted in LOST_HITS when it is dropped inside the instance.
 
 CORRECTED and UNCORRECTABLE count only the link words that the design uses.
 The free-list prefetch reads ahead of the words it has checked, so when a
@@ -1322,7 +1324,8 @@ addresses, ``o_pslverr`` with no change for an unmapped address, a write to
 a read-only register, a write with ``i_pstrb`` other than ``4'b1111`` and an
 out-of-range value, write-only registers read as 0, a read returning the
 value of the cycle of its setup phase, counters of 32 bits that saturate, and
-COUNTER_CLEAR winning over increments in the same cycle.
+the counts that a COUNTER_CLEAR write or a register-file reset clears and
+keeps.
 
 =======  ================  ====  ===========  =================================
 Address  Name              Type  Reset        Meaning
